@@ -1,0 +1,68 @@
+# ============================================================================
+# Makefile : lint, test, elab and sign-off targets
+# ============================================================================
+
+SHELL       := /bin/bash
+export TMPDIR := /tmp
+BUILD       ?= build
+VERILATOR   ?= verilator
+SLANG       ?= slang
+YOSYS       ?= yosys
+JOBS        ?= $(shell nproc)
+
+# Simulation builds: assertions on, random initial state, no -march=native
+VL_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+                --x-assign unique --x-initial unique -Irtl/common -Idv/common \
+                -CFLAGS "-O1 -std=c++17" --output-split 20000
+VL_RUN_ARGS  := +verilator+rand+reset+2
+
+# Unit and top-level tests register themselves in TESTS through dv/*/*.mk
+TESTS :=
+include $(wildcard dv/*/*.mk)
+include $(wildcard model/model.mk)
+
+.PHONY: all ci lint test elab model synth pnr mutants clean $(addprefix test-,$(TESTS))
+
+all: lint test elab
+
+# ----------------------------------------------------------------------------
+# lint
+# ----------------------------------------------------------------------------
+lint:
+	@bash scripts/lint.sh
+
+# ----------------------------------------------------------------------------
+# test
+# ----------------------------------------------------------------------------
+test:
+	@bash scripts/run_tests.sh $(TESTS)
+
+# ----------------------------------------------------------------------------
+# elab
+# ----------------------------------------------------------------------------
+elab:
+	@bash scripts/elab.sh
+
+clean:
+	rm -rf $(BUILD)
+
+# ----------------------------------------------------------------------------
+# ci: the README's test command
+# ----------------------------------------------------------------------------
+ci:
+	$(MAKE) lint
+	$(MAKE) test
+	$(MAKE) elab
+
+# ----------------------------------------------------------------------------
+# synth: full design through the flow's synthesis, setup timing at WC
+# ----------------------------------------------------------------------------
+synth:
+	syn/flow.sh svr_imc rtl/svr_imc.f synth
+	syn/flow.sh svr_imc rtl/svr_imc.f timing
+
+# ----------------------------------------------------------------------------
+# mutants: the drawn one-line faults of every unit whose tests passed
+# ----------------------------------------------------------------------------
+mutants:
+	python3 scripts/mutants.py run

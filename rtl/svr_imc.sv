@@ -1,0 +1,450 @@
+// ============================================================================
+// svr_imc.sv : Svir-IMC top level
+// ============================================================================
+
+module svr_imc
+  import svr_pkg::*;
+(
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+
+  // Host AXI4 slave
+  input  logic                  s_awvalid_i,
+  output logic                  s_awready_o,
+  input  logic [HostIdW-1:0]    s_awid_i,
+  input  logic [HostAddrW-1:0]  s_awaddr_i,
+  input  logic [7:0]            s_awlen_i,
+  input  logic [2:0]            s_awsize_i,
+  input  logic [1:0]            s_awburst_i,
+  input  logic                  s_awlock_i,
+  input  logic [3:0]            s_awcache_i,
+  input  logic [2:0]            s_awprot_i,
+  input  logic [3:0]            s_awqos_i,
+  input  logic [HostUserW-1:0]  s_awuser_i,
+  input  logic                  s_wvalid_i,
+  output logic                  s_wready_o,
+  input  logic [HostDataW-1:0]  s_wdata_i,
+  input  logic [HostStrbW-1:0]  s_wstrb_i,
+  input  logic                  s_wlast_i,
+  output logic                  s_bvalid_o,
+  input  logic                  s_bready_i,
+  output logic [HostIdW-1:0]    s_bid_o,
+  output logic [1:0]            s_bresp_o,
+  input  logic                  s_arvalid_i,
+  output logic                  s_arready_o,
+  input  logic [HostIdW-1:0]    s_arid_i,
+  input  logic [HostAddrW-1:0]  s_araddr_i,
+  input  logic [7:0]            s_arlen_i,
+  input  logic [2:0]            s_arsize_i,
+  input  logic [1:0]            s_arburst_i,
+  input  logic                  s_arlock_i,
+  input  logic [3:0]            s_arcache_i,
+  input  logic [2:0]            s_arprot_i,
+  input  logic [3:0]            s_arqos_i,
+  input  logic [HostUserW-1:0]  s_aruser_i,
+  output logic                  s_rvalid_o,
+  input  logic                  s_rready_i,
+  output logic [HostIdW-1:0]    s_rid_o,
+  output logic [HostDataW-1:0]  s_rdata_o,
+  output logic [1:0]            s_rresp_o,
+  output logic                  s_rlast_o,
+
+  // Memory AXI4 master
+  output logic                  m_awvalid_o,
+  input  logic                  m_awready_i,
+  output logic [MemWidW-1:0]    m_awid_o,
+  output logic [MemAddrW-1:0]   m_awaddr_o,
+  output logic [7:0]            m_awlen_o,
+  output logic [2:0]            m_awsize_o,
+  output logic [1:0]            m_awburst_o,
+  output logic                  m_wvalid_o,
+  input  logic                  m_wready_i,
+  output logic [MemDataW-1:0]   m_wdata_o,
+  output logic [MemStrbW-1:0]   m_wstrb_o,
+  output logic                  m_wlast_o,
+  input  logic                  m_bvalid_i,
+  output logic                  m_bready_o,
+  input  logic [MemWidW-1:0]    m_bid_i,
+  input  logic [1:0]            m_bresp_i,
+  output logic                  m_arvalid_o,
+  input  logic                  m_arready_i,
+  output logic [MemRidW-1:0]    m_arid_o,
+  output logic [MemAddrW-1:0]   m_araddr_o,
+  output logic [7:0]            m_arlen_o,
+  output logic [2:0]            m_arsize_o,
+  output logic [1:0]            m_arburst_o,
+  input  logic                  m_rvalid_i,
+  output logic                  m_rready_o,
+  input  logic [MemRidW-1:0]    m_rid_i,
+  input  logic [MemDataW-1:0]   m_rdata_i,
+  input  logic [1:0]            m_rresp_i,
+  input  logic                  m_rlast_i,
+
+  // APB4
+  input  logic                  apb_psel_i,
+  input  logic                  apb_penable_i,
+  input  logic                  apb_pwrite_i,
+  input  logic [ApbAddrW-1:0]   apb_paddr_i,
+  input  logic [ApbDataW-1:0]   apb_pwdata_i,
+  input  logic [3:0]            apb_pstrb_i,
+  input  logic [2:0]            apb_pprot_i,
+  output logic                  apb_pready_o,
+  output logic [ApbDataW-1:0]   apb_prdata_o,
+  output logic                  apb_pslverr_o,
+
+  output logic                  irq_o
+);
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  logic rst_n;
+
+  svr_rst_sync u_rst_sync (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .rst_no (rst_n)
+  );
+
+  // ==========================================================================
+  // Interconnect
+  // ==========================================================================
+  // configuration
+  svr_region_t   [NumRegion-1:0] csr_region;
+  logic          [NumRegion-1:0] csr_hif_region_hold;
+  logic          [NumRegion-1:0] hif_csr_region_busy;
+  svr_part_cfg_t [NumPart-1:0]   csr_part;
+  svr_msch_cfg_t                 csr_msch_cfg;
+
+  // descriptor walk and page clear
+  logic                  csr_mdc_walk_req;
+  logic                  csr_mdc_walk_inval;
+  logic [MemLineW-1:0]   csr_mdc_walk_lo;
+  logic [MemLineW-1:0]   csr_mdc_walk_hi;
+  logic                  mdc_csr_walk_done;
+  logic                  csr_mdc_clear_valid;
+  logic                  csr_mdc_clear_ready;
+  logic [MemLineW-1:0]   csr_mdc_clear_line;
+  logic                  mdc_csr_clear_done;
+
+  // regulator
+  logic      [NumPart-1:0] qos_hif_allow;
+  svr_prio_e [NumPart-1:0] qos_hif_prio;
+
+  // dispatch events
+  logic                  hif_disp_valid;
+  svr_lop_e              hif_disp_op;
+  logic [PartW-1:0]      hif_disp_part;
+
+  // svr_hif -> svr_lcmp
+  logic                  hif_lcmp_valid;
+  logic                  hif_lcmp_ready;
+  svr_lop_t              hif_lcmp_op;
+  svr_wdata_t            hif_lcmp_wdata;
+
+  // svr_lcmp -> svr_mdc, store buffer in svr_ldec
+  logic                  lcmp_mdc_valid;
+  logic                  lcmp_mdc_ready;
+  svr_cop_t              lcmp_mdc_op;
+  logic                  lcmp_ldec_store_valid;
+  logic [WrTrkW-1:0]     lcmp_ldec_store_trk;
+  svr_store_t            lcmp_ldec_store;
+
+  // svr_mdc -> svr_ldec, svr_hif
+  logic                  mdc_ldec_valid;
+  logic                  mdc_ldec_ready;
+  svr_mop_t              mdc_ldec_op;
+  logic                  mdc_hif_nack_valid;
+  svr_nack_t             mdc_hif_nack;
+  logic                  mdc_hif_wake;
+
+  // downstream requests
+  logic                  ldec_msch_valid;
+  logic                  ldec_msch_ready;
+  svr_dreq_t             ldec_msch_req;
+  svr_wdata_t            ldec_msch_wdata;
+  logic                  mdc_msch_valid;
+  logic                  mdc_msch_ready;
+  svr_dreq_t             mdc_msch_req;
+  svr_wdata_t            mdc_msch_wdata;
+
+  // downstream responses, broadcast by source tag
+  logic                  msch_rd_valid;
+  svr_drd_t              msch_rd;
+  logic                  msch_wr_valid;
+  svr_dwr_t              msch_wr;
+  logic                  msch_hif_wcredit_valid;
+  logic [PartW-1:0]      msch_hif_wcredit_part;
+  logic                  msch_csr_beat_valid;
+  logic                  msch_csr_beat_write;
+  logic                  msch_csr_beat_narrow;
+  logic [PartW-1:0]      msch_csr_beat_part;
+
+  // completions to svr_hif
+  logic                  ldec_hif_rd_valid;
+  svr_hrd_t              ldec_hif_rd;
+  logic                  ldec_hif_wr_valid;
+  svr_hwr_t              ldec_hif_wr;
+
+  // error reports
+  logic     [NumErrSrc-1:0] err_valid;
+  svr_err_t [NumErrSrc-1:0] err;
+
+  // The regulator grants every partition at in-share priority until svr_qos
+  // takes these inputs over.
+  assign qos_hif_allow = '1;
+  assign qos_hif_prio  = {NumPart{PrioShare}};
+
+  // ==========================================================================
+  // Host port
+  // ==========================================================================
+  svr_hif u_hif (
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_n),
+    .s_awvalid_i              (s_awvalid_i),
+    .s_awready_o              (s_awready_o),
+    .s_awid_i                 (s_awid_i),
+    .s_awaddr_i               (s_awaddr_i),
+    .s_awlen_i                (s_awlen_i),
+    .s_awsize_i               (s_awsize_i),
+    .s_awburst_i              (s_awburst_i),
+    .s_awlock_i               (s_awlock_i),
+    .s_awcache_i              (s_awcache_i),
+    .s_awprot_i               (s_awprot_i),
+    .s_awqos_i                (s_awqos_i),
+    .s_awuser_i               (s_awuser_i),
+    .s_wvalid_i               (s_wvalid_i),
+    .s_wready_o               (s_wready_o),
+    .s_wdata_i                (s_wdata_i),
+    .s_wstrb_i                (s_wstrb_i),
+    .s_wlast_i                (s_wlast_i),
+    .s_bvalid_o               (s_bvalid_o),
+    .s_bready_i               (s_bready_i),
+    .s_bid_o                  (s_bid_o),
+    .s_bresp_o                (s_bresp_o),
+    .s_arvalid_i              (s_arvalid_i),
+    .s_arready_o              (s_arready_o),
+    .s_arid_i                 (s_arid_i),
+    .s_araddr_i               (s_araddr_i),
+    .s_arlen_i                (s_arlen_i),
+    .s_arsize_i               (s_arsize_i),
+    .s_arburst_i              (s_arburst_i),
+    .s_arlock_i               (s_arlock_i),
+    .s_arcache_i              (s_arcache_i),
+    .s_arprot_i               (s_arprot_i),
+    .s_arqos_i                (s_arqos_i),
+    .s_aruser_i               (s_aruser_i),
+    .s_rvalid_o               (s_rvalid_o),
+    .s_rready_i               (s_rready_i),
+    .s_rid_o                  (s_rid_o),
+    .s_rdata_o                (s_rdata_o),
+    .s_rresp_o                (s_rresp_o),
+    .s_rlast_o                (s_rlast_o),
+    .csr_hif_region_i         (csr_region),
+    .csr_hif_region_hold_i    (csr_hif_region_hold),
+    .hif_csr_region_busy_o    (hif_csr_region_busy),
+    .csr_hif_part_i           (csr_part),
+    .qos_hif_allow_i          (qos_hif_allow),
+    .qos_hif_prio_i           (qos_hif_prio),
+    .hif_disp_valid_o         (hif_disp_valid),
+    .hif_disp_op_o            (hif_disp_op),
+    .hif_disp_part_o          (hif_disp_part),
+    .hif_lcmp_valid_o         (hif_lcmp_valid),
+    .hif_lcmp_ready_i         (hif_lcmp_ready),
+    .hif_lcmp_op_o            (hif_lcmp_op),
+    .hif_lcmp_wdata_o         (hif_lcmp_wdata),
+    .mdc_hif_nack_valid_i     (mdc_hif_nack_valid),
+    .mdc_hif_nack_i           (mdc_hif_nack),
+    .mdc_hif_wake_i           (mdc_hif_wake),
+    .ldec_hif_rd_valid_i      (ldec_hif_rd_valid),
+    .ldec_hif_rd_i            (ldec_hif_rd),
+    .ldec_hif_wr_valid_i      (ldec_hif_wr_valid),
+    .ldec_hif_wr_i            (ldec_hif_wr),
+    .msch_hif_wcredit_valid_i (msch_hif_wcredit_valid),
+    .msch_hif_wcredit_part_i  (msch_hif_wcredit_part),
+    .fence_req_i              (1'b0),
+    .fence_done_o             (),
+    .hif_csr_err_valid_o      (err_valid[ErrSrcHif]),
+    .hif_csr_err_o            (err[ErrSrcHif])
+  );
+
+  // ==========================================================================
+  // Line compressor
+  // ==========================================================================
+  svr_lcmp u_lcmp (
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_n),
+    .hif_lcmp_valid_i        (hif_lcmp_valid),
+    .hif_lcmp_ready_o        (hif_lcmp_ready),
+    .hif_lcmp_op_i           (hif_lcmp_op),
+    .hif_lcmp_wdata_i        (hif_lcmp_wdata),
+    .lcmp_mdc_valid_o        (lcmp_mdc_valid),
+    .lcmp_mdc_ready_i        (lcmp_mdc_ready),
+    .lcmp_mdc_op_o           (lcmp_mdc_op),
+    .lcmp_ldec_store_valid_o (lcmp_ldec_store_valid),
+    .lcmp_ldec_store_trk_o   (lcmp_ldec_store_trk),
+    .lcmp_ldec_store_o       (lcmp_ldec_store)
+  );
+
+  // ==========================================================================
+  // Descriptor cache with placement
+  // ==========================================================================
+  svr_mdc u_mdc (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_n),
+    .lcmp_mdc_valid_i      (lcmp_mdc_valid),
+    .lcmp_mdc_ready_o      (lcmp_mdc_ready),
+    .lcmp_mdc_op_i         (lcmp_mdc_op),
+    .mdc_ldec_valid_o      (mdc_ldec_valid),
+    .mdc_ldec_ready_i      (mdc_ldec_ready),
+    .mdc_ldec_op_o         (mdc_ldec_op),
+    .mdc_hif_nack_valid_o  (mdc_hif_nack_valid),
+    .mdc_hif_nack_o        (mdc_hif_nack),
+    .mdc_hif_wake_o        (mdc_hif_wake),
+    .mdc_msch_valid_o      (mdc_msch_valid),
+    .mdc_msch_ready_i      (mdc_msch_ready),
+    .mdc_msch_req_o        (mdc_msch_req),
+    .mdc_msch_wdata_o      (mdc_msch_wdata),
+    .msch_rd_valid_i       (msch_rd_valid),
+    .msch_rd_i             (msch_rd),
+    .msch_wr_valid_i       (msch_wr_valid),
+    .msch_wr_i             (msch_wr),
+    .csr_mdc_part_i        (csr_part),
+    .csr_mdc_walk_req_i    (csr_mdc_walk_req),
+    .csr_mdc_walk_inval_i  (csr_mdc_walk_inval),
+    .csr_mdc_walk_lo_i     (csr_mdc_walk_lo),
+    .csr_mdc_walk_hi_i     (csr_mdc_walk_hi),
+    .mdc_csr_walk_done_o   (mdc_csr_walk_done),
+    .csr_mdc_clear_valid_i (csr_mdc_clear_valid),
+    .csr_mdc_clear_ready_o (csr_mdc_clear_ready),
+    .csr_mdc_clear_line_i  (csr_mdc_clear_line),
+    .mdc_csr_clear_done_o  (mdc_csr_clear_done),
+    .mdc_csr_err_valid_o   (err_valid[ErrSrcMdc]),
+    .mdc_csr_err_o         (err[ErrSrcMdc])
+  );
+
+  // ==========================================================================
+  // Locate and decode
+  // ==========================================================================
+  svr_ldec u_ldec (
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_n),
+    .mdc_ldec_valid_i        (mdc_ldec_valid),
+    .mdc_ldec_ready_o        (mdc_ldec_ready),
+    .mdc_ldec_op_i           (mdc_ldec_op),
+    .lcmp_ldec_store_valid_i (lcmp_ldec_store_valid),
+    .lcmp_ldec_store_trk_i   (lcmp_ldec_store_trk),
+    .lcmp_ldec_store_i       (lcmp_ldec_store),
+    .ldec_msch_valid_o       (ldec_msch_valid),
+    .ldec_msch_ready_i       (ldec_msch_ready),
+    .ldec_msch_req_o         (ldec_msch_req),
+    .ldec_msch_wdata_o       (ldec_msch_wdata),
+    .msch_rd_valid_i         (msch_rd_valid),
+    .msch_rd_i               (msch_rd),
+    .ldec_hif_rd_valid_o     (ldec_hif_rd_valid),
+    .ldec_hif_rd_o           (ldec_hif_rd),
+    .ldec_hif_wr_valid_o     (ldec_hif_wr_valid),
+    .ldec_hif_wr_o           (ldec_hif_wr),
+    .ldec_csr_err_valid_o    (err_valid[ErrSrcLdec]),
+    .ldec_csr_err_o          (err[ErrSrcLdec])
+  );
+
+  // ==========================================================================
+  // Downstream scheduler
+  // ==========================================================================
+  svr_msch u_msch (
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_n),
+    .ldec_msch_valid_i        (ldec_msch_valid),
+    .ldec_msch_ready_o        (ldec_msch_ready),
+    .ldec_msch_req_i          (ldec_msch_req),
+    .ldec_msch_wdata_i        (ldec_msch_wdata),
+    .mdc_msch_valid_i         (mdc_msch_valid),
+    .mdc_msch_ready_o         (mdc_msch_ready),
+    .mdc_msch_req_i           (mdc_msch_req),
+    .mdc_msch_wdata_i         (mdc_msch_wdata),
+    .msch_rd_valid_o          (msch_rd_valid),
+    .msch_rd_o                (msch_rd),
+    .msch_wr_valid_o          (msch_wr_valid),
+    .msch_wr_o                (msch_wr),
+    .msch_hif_wcredit_valid_o (msch_hif_wcredit_valid),
+    .msch_hif_wcredit_part_o  (msch_hif_wcredit_part),
+    .csr_msch_cfg_i           (csr_msch_cfg),
+    .msch_csr_beat_valid_o    (msch_csr_beat_valid),
+    .msch_csr_beat_write_o    (msch_csr_beat_write),
+    .msch_csr_beat_narrow_o   (msch_csr_beat_narrow),
+    .msch_csr_beat_part_o     (msch_csr_beat_part),
+    .m_awvalid_o              (m_awvalid_o),
+    .m_awready_i              (m_awready_i),
+    .m_awid_o                 (m_awid_o),
+    .m_awaddr_o               (m_awaddr_o),
+    .m_awlen_o                (m_awlen_o),
+    .m_awsize_o               (m_awsize_o),
+    .m_awburst_o              (m_awburst_o),
+    .m_wvalid_o               (m_wvalid_o),
+    .m_wready_i               (m_wready_i),
+    .m_wdata_o                (m_wdata_o),
+    .m_wstrb_o                (m_wstrb_o),
+    .m_wlast_o                (m_wlast_o),
+    .m_bvalid_i               (m_bvalid_i),
+    .m_bready_o               (m_bready_o),
+    .m_bid_i                  (m_bid_i),
+    .m_bresp_i                (m_bresp_i),
+    .m_arvalid_o              (m_arvalid_o),
+    .m_arready_i              (m_arready_i),
+    .m_arid_o                 (m_arid_o),
+    .m_araddr_o               (m_araddr_o),
+    .m_arlen_o                (m_arlen_o),
+    .m_arsize_o               (m_arsize_o),
+    .m_arburst_o              (m_arburst_o),
+    .m_rvalid_i               (m_rvalid_i),
+    .m_rready_o               (m_rready_o),
+    .m_rid_i                  (m_rid_i),
+    .m_rdata_i                (m_rdata_i),
+    .m_rresp_i                (m_rresp_i),
+    .m_rlast_i                (m_rlast_i)
+  );
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  svr_csr u_csr (
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_n),
+    .apb_psel_i              (apb_psel_i),
+    .apb_penable_i           (apb_penable_i),
+    .apb_pwrite_i            (apb_pwrite_i),
+    .apb_paddr_i             (apb_paddr_i),
+    .apb_pwdata_i            (apb_pwdata_i),
+    .apb_pstrb_i             (apb_pstrb_i),
+    .apb_pprot_i             (apb_pprot_i),
+    .apb_pready_o            (apb_pready_o),
+    .apb_prdata_o            (apb_prdata_o),
+    .apb_pslverr_o           (apb_pslverr_o),
+    .irq_o                   (irq_o),
+    .csr_region_o            (csr_region),
+    .csr_hif_region_hold_o   (csr_hif_region_hold),
+    .hif_csr_region_busy_i   (hif_csr_region_busy),
+    .csr_part_o              (csr_part),
+    .csr_msch_cfg_o          (csr_msch_cfg),
+    .csr_mdc_walk_req_o      (csr_mdc_walk_req),
+    .csr_mdc_walk_inval_o    (csr_mdc_walk_inval),
+    .csr_mdc_walk_lo_o       (csr_mdc_walk_lo),
+    .csr_mdc_walk_hi_o       (csr_mdc_walk_hi),
+    .mdc_csr_walk_done_i     (mdc_csr_walk_done),
+    .csr_mdc_clear_valid_o   (csr_mdc_clear_valid),
+    .csr_mdc_clear_ready_i   (csr_mdc_clear_ready),
+    .csr_mdc_clear_line_o    (csr_mdc_clear_line),
+    .mdc_csr_clear_done_i    (mdc_csr_clear_done),
+    .hif_disp_valid_i        (hif_disp_valid),
+    .hif_disp_op_i           (hif_disp_op),
+    .hif_disp_part_i         (hif_disp_part),
+    .msch_csr_beat_valid_i   (msch_csr_beat_valid),
+    .msch_csr_beat_write_i   (msch_csr_beat_write),
+    .msch_csr_beat_narrow_i  (msch_csr_beat_narrow),
+    .msch_csr_beat_part_i    (msch_csr_beat_part),
+    .err_valid_i             (err_valid),
+    .err_i                   (err)
+  );
+
+endmodule

@@ -1,0 +1,230 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mutants.py : draw and run one-line RTL faults
+# ============================================================================
+"""Draw one-line RTL faults into dv/mutants/mutants.tsv and run them.
+
+draw: shuf picks candidate lines of a unit's RTL from a seeded random
+source, control and data lines separately, and each line gets the first
+operator of OPERATORS that applies to it. Rows are only ever appended.
+
+run: every row whose test passed in the last `make test` (build/logs) is
+applied to a copy of the tree under build/mutants/<id>/ and its test is run
+there. A killed mutant makes the test fail, or its cycle watchdog fire. A
+build error or a wall-clock time-out is no kill. The run fails when a
+survivor is not waived in the table.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+COLUMNS = ["id", "unit", "file", "kind", "operator", "old", "new", "test", "waiver"]
+
+# Fixed operator list, tried in this order: (name, pattern, replacement)
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-le", r"(?<=\s)<(?=\s)", "<="),
+    ("gt-to-ge", r"(?<=\s)>(?=\s)", ">="),
+    ("ge-to-gt", r"(?<=\s)>=(?=\s)", ">"),
+    ("not-drop", r"!(?!=)", ""),
+    ("inv-drop", r"~(?![&|^])", ""),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("band-to-bor", r"(?<=\s)&(?=\s)", "|"),
+    ("bor-to-band", r"(?<=\s)\|(?=\s)", "&"),
+    ("plus-to-minus", r"(?<=\s)\+(?=\s)", "-"),
+    ("minus-to-plus", r"(?<=\s)-(?=\s)", "+"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|state|_en\b|busy|full|empty|count|cnt|credit|stall|hold|gnt|"
+    r"req|ack|wake|nack|hit|miss|lock|dirty|head|tail|ptr|pend|done|park|age")
+
+SKIP = re.compile(
+    r"^\s*(//|input|output|inout|logic|localparam|parameter|module|import|"
+    r"typedef|assert|assume|cover|bind|\$|`|end|begin|case|default)")
+
+
+def read_table():
+    rows = []
+    if not os.path.exists(TABLE):
+        return rows
+    with open(TABLE) as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if fields[0] == "id":
+                continue
+            rows.append(dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields)))))
+    return rows
+
+
+def first_operator(text):
+    code = text.split("//")[0]
+    for name, pattern, repl in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            new = code[:match.start()] + repl + code[match.end():]
+            return name, new + text[len(code):]
+    return None
+
+
+def candidates(unit):
+    folder = os.path.join(ROOT, "rtl", unit)
+    found = {"control": [], "data": []}
+    for name in sorted(os.listdir(folder)):
+        if not name.endswith(".sv") or name.endswith("_chk.sv") or name.endswith("_pkg.sv"):
+            continue
+        path = os.path.join("rtl", unit, name)
+        with open(os.path.join(ROOT, path)) as handle:
+            lines = handle.read().split("\n")
+        for text in lines:
+            if SKIP.match(text) or lines.count(text) != 1 or "\t" in text:
+                continue
+            if first_operator(text) is None:
+                continue
+            kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "data"
+            found[kind].append(f"{path}\t{text}")
+    return found
+
+
+def shuf(items, count, seed):
+    source = os.path.join(ROOT, "build", "mutants", f"seed-{seed}.bin")
+    os.makedirs(os.path.dirname(source), exist_ok=True)
+    with open(source, "wb") as handle:
+        handle.write((f"svr-mutant-seed-{seed}\n" * 4096).encode())
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input="\n".join(items) + "\n", capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.split("\n") if line]
+
+
+def draw(args):
+    rows = read_table()
+    used = {(row["file"], row["old"]) for row in rows}
+    next_id = len(rows) + 1
+    found = candidates(args.unit)
+    new_rows = []
+    for kind, count in (("control", args.control), ("data", args.data)):
+        pool = [item for item in found[kind] if tuple(item.split("\t", 1)) not in used]
+        for item in shuf(pool, count, f"{args.seed}-{args.unit}-{kind}"):
+            path, text = item.split("\t", 1)
+            operator, new = first_operator(text)
+            new_rows.append([f"M{next_id:02d}", args.unit, path, kind, operator,
+                             text, new, args.test, ""])
+            next_id += 1
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    fresh = not os.path.exists(TABLE)
+    with open(TABLE, "a") as handle:
+        if fresh:
+            handle.write("# Deliberate test bugs: each row is a one-line fault that is only ever\n"
+                         "# applied to a copy of the tree by scripts/mutants.py run, never to the\n"
+                         "# product. Rows are appended by scripts/mutants.py draw.\n")
+            handle.write("\t".join(COLUMNS) + "\n")
+        for row in new_rows:
+            handle.write("\t".join(row) + "\n")
+    for row in new_rows:
+        print("\t".join(row[:5]))
+
+
+def test_passed(test):
+    log = os.path.join(ROOT, "build", "logs", f"{test}.log")
+    if not os.path.exists(log):
+        return False
+    with open(log) as handle:
+        text = handle.read()
+    return "TEST PASSED" in text and "TEST FAILED" not in text
+
+
+def run_one(row, timeout):
+    work = os.path.join(ROOT, "build", "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for entry in ("rtl", "dv", "include", "scripts", "Makefile"):
+        src = os.path.join(ROOT, entry)
+        if os.path.isdir(src):
+            shutil.copytree(src, os.path.join(work, entry))
+        elif os.path.exists(src):
+            shutil.copy(src, work)
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        lines = handle.read().split("\n")
+    if lines.count(row["old"]) != 1:
+        return row, "gone", "line not found once in the file"
+    lines[lines.index(row["old"])] = row["new"]
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines))
+    try:
+        result = subprocess.run(["make", "--no-print-directory", f"test-{row['test']}"],
+                                cwd=work, capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row, "survived", "wall-clock time-out (no kill)"
+    output = result.stdout + result.stderr
+    with open(os.path.join(work, "run.log"), "w") as handle:
+        handle.write(output)
+    if "TEST FAILED" in output:
+        return row, "killed", "test failed"
+    if "TEST PASSED" in output:
+        return row, "survived", "test passed"
+    return row, "build", "no test result (build error is no kill)"
+
+
+def run(args):
+    rows = read_table()
+    if not rows:
+        print("mutants: table is empty", file=sys.stderr)
+        return 1
+    selected, skipped = [], []
+    for row in rows:
+        (selected if test_passed(row["test"]) else skipped).append(row)
+    for row in skipped:
+        print(f"{row['id']}  not run: test {row['test']} has not passed in build/logs")
+    unwaived = 0
+    dropped = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, status, why in pool.map(lambda r: run_one(r, args.timeout), selected):
+            waived = status == "survived" and row["waiver"]
+            print(f"{row['id']}  {row['unit']:5s} {row['kind']:7s} {row['operator']:13s} "
+                  f"{status:8s} {why}{'  (waived: ' + row['waiver'] + ')' if waived else ''}")
+            if status == "survived" and not waived:
+                unwaived += 1
+            if status in ("build", "gone"):
+                dropped += 1
+    killed = len(selected) - unwaived - dropped
+    print(f"mutants: {len(selected)} run, {killed} killed or waived, {unwaived} survived, "
+          f"{dropped} do not build or lost their line (rows to remove), {len(skipped)} not run")
+    return 1 if unwaived else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
+    sub = parser.add_subparsers(dest="cmd", required=True)
+    one = sub.add_parser("draw")
+    one.add_argument("--unit", required=True)
+    one.add_argument("--control", type=int, default=2)
+    one.add_argument("--data", type=int, default=2)
+    one.add_argument("--test", required=True)
+    one.add_argument("--seed", default="1")
+    two = sub.add_parser("run")
+    two.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    two.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+    if args.cmd == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

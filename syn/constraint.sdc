@@ -1,0 +1,18 @@
+# ============================================================================
+# constraint.sdc : 450 MHz single clock, port delays
+# ============================================================================
+
+set clk_period 2222
+set io_max     [expr {$clk_period * 0.25}]
+set io_min     20
+
+create_clock -name clk -period $clk_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Reset is asynchronous and synchronized inside
+set_false_path -from [get_ports rst_ni]
+
+set_input_delay  -max $io_max -clock clk [all_inputs -no_clocks]
+set_input_delay  -min $io_min -clock clk [all_inputs -no_clocks]
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min $io_min -clock clk [all_outputs]
