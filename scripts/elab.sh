@@ -10,7 +10,7 @@ mkdir -p build/elab
 command -v yosys > /dev/null || { echo "elab: yosys not found" >&2; exit 1; }
 
 yosys -q -l build/elab/yosys.log -p "
-  read_slang -Irtl/common --top svr_imc -f rtl/svr_imc.f;
+  read_slang -Irtl/common --unroll-limit=65536 --top svr_imc -f rtl/svr_imc.f;
   hierarchy -check -top svr_imc;
   proc;
   flatten;

@@ -50,6 +50,10 @@ CONTROL_WORDS = re.compile(
     r"valid|ready|state|_en\b|busy|full|empty|count|cnt|credit|stall|hold|gnt|"
     r"req|ack|wake|nack|hit|miss|lock|dirty|head|tail|ptr|pend|done|park|age")
 
+# A kill is a failing check of the testbench: its own verdict, an assertion
+# or a $fatal (the cycle watchdogs end in TEST FAILED or $fatal)
+KILL = re.compile(r"^TEST FAILED|Assertion failed|^%Fatal|^\[\d+\] %Fatal", re.M)
+
 SKIP = re.compile(
     r"^\s*(//|input|output|inout|logic|localparam|parameter|module|import|"
     r"typedef|assert|assume|cover|bind|\$|`|end|begin|case|default)")
@@ -144,7 +148,8 @@ def test_passed(test):
         return False
     with open(log) as handle:
         text = handle.read()
-    return "TEST PASSED" in text and "TEST FAILED" not in text
+    return (re.search(r"^TEST PASSED", text, re.M) is not None
+            and re.search(r"^TEST FAILED", text, re.M) is None)
 
 
 def run_one(row, timeout):
@@ -173,9 +178,9 @@ def run_one(row, timeout):
     output = result.stdout + result.stderr
     with open(os.path.join(work, "run.log"), "w") as handle:
         handle.write(output)
-    if "TEST FAILED" in output:
+    if KILL.search(output):
         return row, "killed", "test failed"
-    if "TEST PASSED" in output:
+    if re.search(r"^TEST PASSED", output, re.M):
         return row, "survived", "test passed"
     return row, "build", "no test result (build error is no kill)"
 

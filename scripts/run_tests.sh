@@ -31,8 +31,8 @@ passed=0; failed=0; known_failed=0; failures=()
 for t in "$@"; do
   log="build/logs/$t.log"
   start=$(date +%s)
-  if make --no-print-directory "test-$t" > "$log" 2>&1 && grep -q "TEST PASSED" "$log" \
-     && ! grep -q "TEST FAILED" "$log"; then
+  if make --no-print-directory "test-$t" > "$log" 2>&1 && grep -q "^TEST PASSED" "$log" \
+     && ! grep -q "^TEST FAILED" "$log"; then
     status=PASS; passed=$((passed + 1))
   elif is_known "$t"; then
     status="FAIL (known issue)"; known_failed=$((known_failed + 1))

@@ -1,0 +1,184 @@
+// ============================================================================
+// svr_ldec.sv : locate, store buffer and line decoder
+// ============================================================================
+
+module svr_ldec
+  import svr_pkg::*;
+  import svr_ldec_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic     mdc_ldec_valid_i,
+    output logic     mdc_ldec_ready_o,
+    input  svr_mop_t mdc_ldec_op_i,
+
+    input logic                    lcmp_ldec_store_valid_i,
+    input logic       [WrTrkW-1:0] lcmp_ldec_store_trk_i,
+    input svr_store_t              lcmp_ldec_store_i,
+
+    output logic       ldec_msch_valid_o,
+    input  logic       ldec_msch_ready_i,
+    output svr_dreq_t  ldec_msch_req_o,
+    output svr_wdata_t ldec_msch_wdata_o,
+
+    input logic     msch_rd_valid_i,
+    input svr_drd_t msch_rd_i,
+
+    output logic     ldec_hif_rd_valid_o,
+    output svr_hrd_t ldec_hif_rd_o,
+    output logic     ldec_hif_wr_valid_o,
+    output svr_hwr_t ldec_hif_wr_o,
+
+    output logic     ldec_csr_err_valid_o,
+    output svr_err_t ldec_csr_err_o
+);
+
+  localparam int unsigned DoneDepth = 4;
+
+  // ==========================================================================
+  // Store buffer
+  // ==========================================================================
+  logic                    store_rd_en;
+  logic       [WrTrkW-1:0] store_rd_trk;
+  svr_store_t              store_rd;
+
+  svr_ram_1r1w #(
+      .Words(NumWrTrk),
+      .Width($bits(svr_store_t))
+  ) u_store_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (store_rd_en),
+      .rd_addr_i(store_rd_trk),
+      .rd_data_o(store_rd),
+      .wr_en_i  (lcmp_ldec_store_valid_i),
+      .wr_addr_i(lcmp_ldec_store_trk_i),
+      .wr_data_i(lcmp_ldec_store_i)
+  );
+
+  // ==========================================================================
+  // Locate
+  // ==========================================================================
+  logic                         done_in_valid;
+  logic                         done_in_ready;
+  svr_ldec_done_t               done_in;
+  logic                         info_wr_en;
+  logic           [AsmIdxW-1:0] info_wr_idx;
+  svr_ldec_info_t               info_wr;
+
+  svr_ldec_locate u_locate (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .mdc_ldec_valid_i   (mdc_ldec_valid_i),
+      .mdc_ldec_ready_o   (mdc_ldec_ready_o),
+      .mdc_ldec_op_i      (mdc_ldec_op_i),
+      .store_rd_en_o      (store_rd_en),
+      .store_rd_trk_o     (store_rd_trk),
+      .store_rd_i         (store_rd),
+      .ldec_msch_valid_o  (ldec_msch_valid_o),
+      .ldec_msch_ready_i  (ldec_msch_ready_i),
+      .ldec_msch_req_o    (ldec_msch_req_o),
+      .ldec_msch_wdata_o  (ldec_msch_wdata_o),
+      .ldec_hif_wr_valid_o(ldec_hif_wr_valid_o),
+      .ldec_hif_wr_o      (ldec_hif_wr_o),
+      .done_valid_o       (done_in_valid),
+      .done_ready_i       (done_in_ready),
+      .done_o             (done_in),
+      .info_wr_en_o       (info_wr_en),
+      .info_wr_idx_o      (info_wr_idx),
+      .info_wr_o          (info_wr)
+  );
+
+  // ==========================================================================
+  // Local completion queue
+  // ==========================================================================
+  logic                                     done_out_valid;
+  logic                                     done_out_ready;
+  svr_ldec_done_t                           done_out;
+  /* verilator lint_off UNUSEDSIGNAL */  // ready alone gates the pushes
+  logic           [$clog2(DoneDepth+1)-1:0] done_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  svr_fifo #(
+      .Width($bits(svr_ldec_done_t)),
+      .Depth(DoneDepth)
+  ) u_done_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (done_in_valid),
+      .in_ready_o (done_in_ready),
+      .in_data_i  (done_in),
+      .out_valid_o(done_out_valid),
+      .out_ready_i(done_out_ready),
+      .out_data_o (done_out),
+      .count_o    (done_count)
+  );
+
+  // ==========================================================================
+  // Return path
+  // ==========================================================================
+  logic     dec_valid;
+  svr_hrd_t dec_rd;
+  logic     dec_log;
+  svr_err_t dec_err;
+
+  svr_ldec_return u_return (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .msch_rd_valid_i(msch_rd_valid_i),
+      .msch_rd_i      (msch_rd_i),
+      .info_wr_en_i   (info_wr_en),
+      .info_wr_idx_i  (info_wr_idx),
+      .info_wr_i      (info_wr),
+      .dec_valid_o    (dec_valid),
+      .dec_rd_o       (dec_rd),
+      .dec_log_o      (dec_log),
+      .dec_err_o      (dec_err)
+  );
+
+  // ==========================================================================
+  // Output stage
+  // ==========================================================================
+  // Decoded lines cannot wait, so local completions take the idle cycles
+  logic     out_rd_valid_q;
+  svr_hrd_t out_rd_q;
+  logic     out_err_valid_q;
+  svr_err_t out_err_q;
+
+  assign done_out_ready = !dec_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_rd_valid_q  <= 1'b0;
+      out_err_valid_q <= 1'b0;
+    end else if (dec_valid) begin
+      out_rd_valid_q  <= 1'b1;
+      out_err_valid_q <= dec_log;
+    end else begin
+      out_rd_valid_q  <= done_out_valid && done_out.rd;
+      out_err_valid_q <= done_out_valid && done_out.log;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dec_valid) begin
+      out_rd_q <= dec_rd;
+    end else if (done_out_valid) begin
+      out_rd_q.merge <= done_out.merge;
+      out_rd_q.trk   <= done_out.trk;
+      out_rd_q.resp  <= done_out.resp;
+      out_rd_q.data  <= '0;
+    end
+    if (dec_valid && dec_log) begin
+      out_err_q <= dec_err;
+    end else if (!dec_valid && done_out_valid && done_out.log) begin
+      out_err_q <= done_out.err;
+    end
+  end
+
+  assign ldec_hif_rd_valid_o  = out_rd_valid_q;
+  assign ldec_hif_rd_o        = out_rd_q;
+  assign ldec_csr_err_valid_o = out_err_valid_q;
+  assign ldec_csr_err_o       = out_err_q;
+
+endmodule
