@@ -117,3 +117,386 @@ RAMs over 4,096 bits sit behind ``svr_ram_1p`` (ASAP7 fakeram, one port, no
 write mask) and ``svr_ram_1r1w`` (ASAP7 fakeregfile). Both have one cycle of
 read latency. Read-during-write to one address of ``svr_ram_1r1w`` returns
 the old data, and callers that need the new data forward it themselves.
+
+4 Scheduler
+===========
+
+``svr_msch`` keeps every downstream request in a read queue of 128 entries
+or a write queue of 64 entries, chooses one command per cycle for the memory
+port and returns every response on the ``msch_rd`` or ``msch_wr``
+broadcast. Read IDs are read-queue entries and write IDs are write-queue
+entries.
+
+4.1 Clients and entries
+-----------------------
+
+Each client owns a fixed range of entries, so a client never waits for
+another client's entries. The following table gives the ranges. A further
+client (allocator stacks, copy engines) is added as another range and
+another lane of the enqueue pipeline.
+
+========  ==============  ===============  ==========================================
+Client    Read entries    Write entries    Notes
+========  ==============  ===============  ==========================================
+``ldec``  0 to 111        0 to 55          host path; writes hold credits and merge
+``mdc``   112 to 127      56 to 63         descriptor fills and write-backs
+========  ==============  ===============  ==========================================
+
+``ldec_msch_ready`` is low only for a read that finds all 112 host read
+entries held. ``mdc_msch_ready`` is low only for a read that finds 16 or a
+write that finds 8 descriptor entries held. A host write always finds an
+entry because ``svr_hif`` sends it only with a credit. Write data and
+strobes are kept in one ``svr_ram_1r1w`` per client (64 and 32 words of
+576 bits), so each client writes its own RAM in every cycle. Read tags and
+contexts are kept in RAM in the same way.
+
+4.2 Enqueue pipeline
+--------------------
+
+Every client has its own lane, and each lane accepts one request per cycle.
+The stages are as follows.
+
+=====  ==================================================================================
+Stage  Work
+=====  ==================================================================================
+E0     Handshake. The request takes the next free entry of its client and type.
+E1     The line address is compared with the 128 read and 64 write entries, and with
+       the requests of every lane in E1 and E2. Bank and row are extracted.
+E2     Hazards are resolved and the entry is committed. A merge reads the older line.
+E3     The line, or the merged line, is written to the write RAM.
+=====  ==================================================================================
+
+Requests of one cycle are ordered by client (``ldec`` before ``mdc``), and
+the order of acceptance is the order that every ordering rule below refers
+to. A committed entry can be selected in the cycle after E2, so an
+uncontended read reaches ARVALID 5 cycles after its handshake.
+
+4.3 Ordering and forwarding
+---------------------------
+
+All rules apply per 64-byte DRAM line. Every write entry that is the newest
+queued write of its line carries a newest flag, and the compare in E1 finds
+at most one such write. A read that finds it is handled as follows.
+
+========================================  ==========================================================
+Newest write of the line                  Read
+========================================  ==========================================================
+none                                      issued normally
+queued, strobes cover the bytes read      answered from the write RAM, no DRAM access
+(bytes 0 to 31 narrow, 0 to 63 full)
+queued, strobes do not cover              waits for the write's BRESP, and the write becomes urgent
+already issued                            waits for the write's BRESP
+========================================  ==========================================================
+
+Coverage is tracked per 32-byte half. After a merge it is the union of the
+halves either write covered until the merged strobes are written in E3, so
+a read in that window may wait for the BRESP instead of being forwarded. A
+write waits for the BRESP of the newest older write of its line and for
+every older read of that line still queued. The reads are counted in E2,
+and each read names the first later write that counts it, so a write needs
+only its counter to reach zero. An urgent write makes the older write it
+waits for urgent too. A write with a forwarded read pending is not issued
+until that read has taken its data.
+
+A host write merges into the newest write of its line when that write is a
+host write that is still queued, not urgent, has no forwarded read pending,
+and no read of the line is queued after it. The newer bytes replace the
+older ones by strobes, and the entry takes the newer tag, context and
+priority. The merged write's entry and its credit are returned at once, and
+the older tag gets no ``msch_wr`` response. Writes from ``svr_mdc`` never
+merge and are never merged into.
+
+4.4 Selection
+-------------
+
+Each queue feeds a two-stage select. Stage 1 registers the two lowest
+eligible entries of every group of 16 entries at every level. Stage 2 takes
+the first level with a candidate and the first group at that level, and it
+skips the entry launched in the previous cycle. Row-hit bits are kept per
+entry and updated from the open-row broadcast of every launch. The
+following table lists the levels from highest to lowest.
+
+=====  ======================================================================
+Level  Entries
+=====  ======================================================================
+0      urgent writes
+1      entries that have waited ``age_max`` cycles since commit
+2      ``PrioShare`` hitting the last row issued to their bank
+3      ``PrioShare``
+4      ``PrioExcess`` hitting the last row issued to their bank
+5      ``PrioExcess``
+6      ``PrioBg`` hitting the last row issued to their bank
+7      ``PrioBg``
+=====  ======================================================================
+
+A bank stops counting as a hit after ``run_max`` launches in a row to the
+same row of that bank, until another row of the bank is launched. The cap
+reaches the select three launches late, so a run can be up to
+``run_max`` + 3 long. Bank and row are ``bank_lsb`` (5 bits) and
+``row_lsb`` (``row_bits`` bits) of the DRAM byte address.
+
+One command is launched per cycle, in this order: an urgent write, an old
+read, an old write, a write while draining, a read, and a write when no read
+is waiting. Draining starts when the queued (not yet issued) writes reach
+``wq_high`` and stops when they fall to ``wq_low``. While draining, a
+read other than an old one is launched only in a cycle where no write can
+be. A stream of reads issues one per cycle, and
+a drain issues one write per cycle.
+
+4.5 Returns and credits
+-----------------------
+
+R and B are always accepted. A read return appears on ``msch_rd`` 2 cycles
+after its R beat and a write response on ``msch_wr`` 2 cycles after its B.
+A forwarded line takes a cycle in which no R beat returns. If it waits 8
+cycles, reads stop issuing until it has left. A host write credit returns
+on ``msch_hif_wcredit`` 3 cycles after the BRESP that frees the entry, or
+4 cycles after the handshake of a write that merged. Credits of one cycle
+are counted per partition and sent one per cycle. ``msch_csr_beat`` reports
+every launched command.
+
+4.6 Completion bound
+--------------------
+
+Let *k* be the number of cycles per command that the memory port accepts
+and *D* the memory's answer time, latency plus bank conflict plus 128
+cycles of return queueing. A request becomes old ``age_max`` cycles after
+commit. An old entry is served lowest index first among at most 191 other
+entries, which can become old again only ``age_max`` cycles after they
+issue, so for ``age_max`` of at least 192 a request that meets no earlier
+request to its line completes within T = ``age_max`` + 192·*k* + *D* + 32
+cycles of its handshake. A request that finds *n* earlier requests to its
+line still open completes within (*n* + 1)·T. The unit testbench checks
+this bound on every response.
+
+5 Descriptor Cache
+==================
+
+``svr_mdc`` holds 1,024 descriptors in 128 sets of 8 ways. The set is
+``desc_line[6:0]`` and the tag ``desc_line[29:7]``. Hits continue under
+misses, and every operation, host or internal, passes one in-order pipeline
+at one per cycle. The following table lists its storage.
+
+======================  ==============================  =====================================
+Storage                 Size                            Implementation
+======================  ==============================  =====================================
+Tags                    128 x (8 x 23)                  ``svr_ram_1p``, whole-row writes
+Descriptor banks        4 x 256 x 512                   ``svr_ram_1p``, bank b holds ways 2b
+                                                        and 2b+1
+State bits              4 x 128 x 8                     flops (valid, pending, dirty, pinned)
+Pseudo-LRU              128 x 7                         flops
+Update buffer           8 x 512                         flops
+Write-back buffer       8 x 512                         ``svr_ram_1r1w``
+MSHR wait queues        16 x 4 operations               ``svr_ram_1r1w``
+Fill data               16 x 512                        ``svr_ram_1r1w``
+Output FIFO             8 ``svr_mop_t``                 ``svr_fifo``
+======================  ==============================  =====================================
+
+5.1 Pipeline
+------------
+
+The following table gives the stages. An operation accepted from
+``svr_lcmp`` in cycle *t* that hits is pushed into the output FIFO at the
+end of cycle *t* + 5 and offered to ``svr_ldec`` in cycle *t* + 6.
+
+=====  ===================================================================
+Stage  Work
+=====  ===================================================================
+S0     Issue from the replay engine, the internal sources or ``svr_lcmp``;
+       tag read
+S1     Tag RAM output and the state bits of the set registered, with the
+       tag write and state update of the cycle merged in
+S2     Hit stage: 8-way compare, victim choice, MSHR and write-back buffer
+       compares, NACK, state updates
+S3     Bank read of the way, skipped when the update buffer holds it
+S4     Bank output registered; final update-buffer compare; install data
+       read
+M      Modify slot (``svr_plc``), update-buffer write, write-back copy,
+       output FIFO push
+=====  ===================================================================
+
+The stages behind S0 never stall. Issue is held instead in three cases: the
+output FIFO could not take every operation in flight, the update buffer
+could not take one more new descriptor, or a tag write (a miss two cycles
+earlier) holds the tag RAM port. ``lcmp_mdc_ready_o`` depends on registers
+only. The replay engine has priority, and internal operations alternate
+with host operations.
+
+The 8-way tag compare, the MSHR compare (MSHR set and way against the hit
+way) and the write-back buffer compare are all made in S2. The victim
+choice reads only the registered state bits, so it runs beside the
+compare. Whether the tag write of a cycle hits the set in S2 is registered
+a cycle early, and the results of internal operations are registered
+before they move their queues. The bank output is registered before the
+modify slot.
+
+5.2 Update buffer
+-----------------
+
+Every descriptor change (host write, poison, clear, install) is written to
+the 8-entry update buffer in the modify slot. An entry is drained to its
+bank in a cycle in which S3 does not read that bank, one entry per cycle.
+There is at most one entry per descriptor, so successive updates merge.
+Forwarding follows three rules:
+
+- S2 compares the descriptor with the buffer. A match skips the bank read,
+  and the entry is then held until the operation reaches the modify slot.
+- S4 compares again. The modify slot uses the matched entry, or the entry
+  written by the operation just ahead when it is the same descriptor, or
+  else the registered bank data.
+- Only clean, unheld entries are reused. A drain precedes the reuse by at
+  least one cycle and never coincides with a read of its bank, so an
+  operation that read the bank before the drain always finds the entry.
+
+The following table gives the measured issue rate with ``svr_ldec``
+always ready (``mdc_update_rate``). A write to a descriptor that is not in
+the buffer needs a free or clean entry, so many distinct descriptors
+written in turn are limited by the drain rate of one entry per cycle.
+
+======================================  ======================
+Write stream                            Operations per cycle
+======================================  ======================
+2,000 writes to one page                1.000
+2,000 writes over 8 pages               0.857
+2,000 writes over 32 pages of one bank  0.525
+2,000 reads over 64 cached pages        1.000
+======================================  ======================
+
+5.3 Misses
+----------
+
+A miss takes an MSHR and a way chosen by pseudo-LRU among the ways that are
+neither pending nor pinned, preferring an invalid way. The tag is written at
+once and the way is marked pending, so a later operation on the same
+descriptor matches the pending way and joins the wait queue of its MSHR.
+A dirty victim is read through the same pipeline and copied into a
+write-back buffer entry. The fill is a full-beat read with tag
+``SrcMdcFill`` and index MSHR. If the newest write-back buffer entry holds
+the line, no read is sent and the entry is installed instead.
+
+When the data is present, the replay engine issues an install operation and
+then the waiting operations in order, one MSHR at a time. The MSHR is
+released, and ``mdc_hif_wake_o`` pulses, when its last waiting operation
+passes S2. A host operation is refused (``mdc_hif_nack``) in these cases:
+
+- its partition holds ``mshr_max`` MSHRs, or no MSHR is free;
+- the wait queue of its MSHR holds 4 operations;
+- every way of the set is pending or pinned;
+- the victim is dirty and no write-back buffer entry is free.
+
+Internal operations are retried in the same cases instead.
+
+A fill answered with an error installs nothing. Every waiting operation is
+answered with ``RespSlverr``, ``PlaceNone`` and ``ErrDescFill``, the way
+is freed, and ``ErrDescFill`` is logged once.
+
+5.4 Write-back buffer
+---------------------
+
+An entry is written with tag ``SrcMdcWb``, index entry, all strobes, and is
+held until its response. An entry stays readable by later misses until it
+is answered ``OKAY``. On an error the descriptor is pinned, with its dirty
+bit set, where it is cached, or installed again from the entry. A pinned way
+is never chosen as a victim and never written back by a walk, so the
+descriptor is never read again from DRAM. A page clear releases the pin.
+When every way of the set is already pinned, the descriptor stays in its
+entry, which is retried and not reused, and a miss on it is refused until a
+page clear releases a way. ``ErrDescWb`` is logged once per failed write,
+when the error first reaches the hit stage.
+
+5.5 Internal operations
+-----------------------
+
+Internal operations are issued one at a time, in this priority:
+write-back errors, poison, page clear, walk.
+
+- Walk: while ``csr_mdc_walk_req_i`` is high, one operation per set finds
+  the first valid, unpinned way whose line lies in [lo, hi] and is dirty
+  (or, with ``csr_mdc_walk_inval_i``, any such way). It writes it back and
+  invalidates it when asked, and repeats the set until nothing is left.
+  ``mdc_csr_walk_done_o`` pulses once every set is passed and every walk
+  write-back is answered. The next walk starts after the request drops.
+- Page clear: the descriptor becomes all zeros and dirty. A miss takes a
+  way without a fill, and a clear of a pending descriptor is retried until
+  the fill is done. ``mdc_csr_clear_done_o`` pulses in the cycle after the
+  modify slot applies it.
+- Poison: an ``msch_wr`` error with source ``SrcHostWr`` is queued (64
+  entries, more than the 56 host writes that can be outstanding). With
+  ``managed`` set, the descriptor's poison bit is set, fetching the
+  descriptor if needed. Either way ``ErrHostWr`` is logged.
+
+The following table lists the logged errors. Only one is logged per cycle.
+
+============  ====================================  ===========================
+Code          When                                  Address
+============  ====================================  ===========================
+ErrDescFill   failed fill, at its install           descriptor DRAM address
+ErrDescWb     failed write-back, first hit stage    descriptor DRAM address
+ErrHostWr     host write error, when handled        DRAM address of
+                                                    ``desc_line`` in the context
+============  ====================================  ===========================
+
+5.6 Page-move operations
+------------------------
+
+The page-move operations are specified here and built with ``svr_tier`` and
+``svr_rpk``. Each copy engine (one in ``svr_tier``, one in ``svr_rpk``) owns
+one lock slot holding a way, a hold bit and a 64-bit dirty vector. Every
+operation passes the pipeline and is answered through the mop stream with
+``PlaceNone``.
+
+==========  ==============================================================
+Operation   Effect
+==========  ==============================================================
+LopLock     Fetches the descriptor like a read, pins its way and clears the
+            engine's dirty vector. Answered ``RespOkay`` with the
+            descriptor, or ``RespSlverr`` with ``ErrCmd`` when the page is
+            already locked or poisoned. A second lock by the owning engine
+            sets the hold bit instead.
+LopCommit   Fails with ``RespSlverr`` and ``ErrCmd`` when any dirty bit is
+            set or the page was poisoned during the move. Otherwise it
+            replaces the descriptor with the engine's staged descriptor,
+            sets the dirty bit, releases the lock and pulses
+            ``mdc_hif_wake_o``.
+LopAbort    Releases the lock and keeps the old descriptor, and pulses
+            ``mdc_hif_wake_o``.
+==========  ==============================================================
+
+A host write to a locked page that is placed sets the engine's dirty bit of
+its line in the modify slot, so the bit is set in hit-stage order. A write
+that cannot be placed in the old layout, and every write to a held page, is
+NACKed. The staged descriptor is a register written by the engine before it
+sends the commit, which it does only after every destination write is
+accepted downstream.
+
+5.7 Placement of tiered pages
+-----------------------------
+
+Tiered regions cannot be committed in this release. An operation that
+reaches the cache with mode ``ModeTiered``, or with a page-move code, is
+answered ``RespSlverr`` with ``ErrCmd``. The following table specifies the
+placement that ``svr_plc`` will make for tiered pages, built with the
+allocator. *L* is the line's class in the descriptor and *c* the natural
+class of a written line.
+
+=======================  =========  ==========================================================
+Page                     Operation  Placement
+=======================  =========  ==========================================================
+poisoned                 any        ``PlaceNone``, SLVERR, ``ErrPoison``, no change
+uncompressed             read       ``PlaceFrame``, raw; ``PlaceNone`` (zero line) when *L* is 0
+uncompressed             write      ``PlaceFrame``, raw; *L* becomes *c*
+compressed, no storage   read       ``PlaceNone``, zero line
+compressed, no storage   write      *c* = 0: ``PlaceNone``, no change. Otherwise a frame is
+                                    taken, charged to the partition, which is recorded in
+                                    ``part``; the page becomes uncompressed with every other
+                                    class 0, and the line is placed as above
+compressed               read       slot valid for the line: ``PlaceSlot``, raw. Otherwise
+                                    ``PlacePacked`` with class *L*, ``PlaceNone`` when *L* is 0
+compressed               write      *c* <= *L*: ``PlacePacked`` in the stored form of *L*, and
+                                    the line's slot, if any, is freed. Otherwise the line's slot
+                                    or a free usable slot: ``PlaceSlot``, raw. Otherwise
+                                    ``PlaceNack`` and a repack request (page, partition)
+=======================  =========  ==========================================================
+
+A slot is usable only when its offset lies at or above the packed end of
+the page.

@@ -1,0 +1,35 @@
+# ============================================================================
+# mdc.mk : svr_mdc unit tests
+# ============================================================================
+
+MDC_TESTS := mdc_random mdc_random_err mdc_hit_miss mdc_evict mdc_nack mdc_fill_err mdc_wb_err \
+             mdc_walk_clear mdc_poison mdc_update_rate mdc_reset
+MDC_SRC   := $(shell cat rtl/svr_common.f rtl/svr_mdc.f) \
+             rtl/mdc/svr_mdc_chk.sv rtl/mdc/svr_mdc_data_chk.sv rtl/mdc/svr_mdc_mshr_chk.sv dv/mdc/tb_mdc.sv
+MDC_BIN   := $(BUILD)/mdc/tb_mdc
+
+TESTS += $(MDC_TESTS)
+
+$(MDC_BIN): $(MDC_SRC) dv/mdc/tb_mdc_tests.svh
+	@mkdir -p $(BUILD)/mdc
+	@$(VERILATOR) $(VL_SIM_FLAGS) -Idv/mdc --top-module tb_mdc --Mdir $(BUILD)/mdc -o tb_mdc \
+	    $(MDC_SRC) > $(BUILD)/mdc/build.log 2>&1 \
+	    || { tail -40 $(BUILD)/mdc/build.log; echo "TEST FAILED: mdc: build"; exit 1; }
+
+$(addprefix test-,$(MDC_TESTS)): test-%: $(MDC_BIN)
+	$(MDC_BIN) $(VL_RUN_ARGS) +test=$*
+
+# Random traffic again with the RAM wrappers tiled from the ASAP7 macro models
+MDC_ASAP7_BIN := $(BUILD)/mdc/asap7/tb_mdc
+
+TESTS += mdc_random_asap7
+
+$(MDC_ASAP7_BIN): $(MDC_SRC) dv/mdc/tb_mdc_tests.svh
+	@mkdir -p $(BUILD)/mdc/asap7
+	@$(VERILATOR) $(VL_SIM_FLAGS) -DSVR_ASAP7_MACROS -Idv/mdc --top-module tb_mdc \
+	    --Mdir $(BUILD)/mdc/asap7 -o tb_mdc $(MDC_SRC) $(shell cat rtl/svr_asap7_models.f) \
+	    > $(BUILD)/mdc/asap7/build.log 2>&1 \
+	    || { tail -40 $(BUILD)/mdc/asap7/build.log; echo "TEST FAILED: mdc_random_asap7: build"; exit 1; }
+
+test-mdc_random_asap7: $(MDC_ASAP7_BIN)
+	$(MDC_ASAP7_BIN) $(VL_RUN_ARGS) +test=mdc_random

@@ -1,0 +1,114 @@
+// ============================================================================
+// svr_mdc_chk.sv : assertions for svr_mdc
+// ============================================================================
+
+/* verilator lint_off SYNCASYNCNET */  // assertions sample the reset
+module svr_mdc_chk
+  import svr_pkg::*;
+  import svr_mdc_pkg::*;
+(
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input logic                                     run_q,
+    input logic                                     lcmp_mdc_ready_o,
+    input logic                                     csr_mdc_clear_ready_o,
+    input logic                                     mdc_ldec_valid_o,
+    input logic                                     mdc_ldec_ready_i,
+    input svr_mop_t                                 mdc_ldec_op_o,
+    input logic                                     mdc_msch_valid_o,
+    input logic                                     mdc_msch_ready_i,
+    input svr_dreq_t                                mdc_msch_req_o,
+    input svr_wdata_t                               mdc_msch_wdata_o,
+    input logic                                     out_push,
+    input logic       [MdcOutCntW-1:0]              out_count,
+    input logic                                     s2_valid_q,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the kind is checked
+    input mdc_req_t                                 s2_req_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       [   MdcWays-1:0]              hit_vec,
+    input logic                                     nack,
+    input logic                                     victim_ok,
+    input logic       [   MdcWays-1:0]              way_pend,
+    input logic       [   MdcWays-1:0]              way_pin,
+    input logic       [   MdcWayW-1:0]              victim_way,
+    input logic                                     t_alloc,
+    input logic       [   NumMshr-1:0]              mshr_valid,
+    input logic       [   NumMshr-1:0][MdcIdxW-1:0] mshr_idx
+);
+
+  logic mshr_dup;
+
+  always_comb begin
+    mshr_dup = 1'b0;
+    for (int unsigned a = 0; a < NumMshr; a++) begin
+      for (int unsigned b = a + 1; b < NumMshr; b++) begin
+        if (mshr_valid[a] && mshr_valid[b] && mshr_idx[a] == mshr_idx[b]) begin
+          mshr_dup = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+  a_ldec_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mdc_ldec_valid_o && !mdc_ldec_ready_i |=> mdc_ldec_valid_o && $stable(
+      mdc_ldec_op_o
+  ))
+  else $fatal(1, "%m: a_ldec_hold");
+
+  a_msch_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mdc_msch_valid_o && !mdc_msch_ready_i |=>
+      mdc_msch_valid_o && $stable(
+      mdc_msch_req_o
+  ) && $stable(
+      mdc_msch_wdata_o
+  ))
+  else $fatal(1, "%m: a_msch_hold");
+
+  a_msch_full_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mdc_msch_valid_o |-> !mdc_msch_req_o.narrow &&
+      (mdc_msch_req_o.write ? mdc_msch_req_o.tag.src == SrcMdcWb && mdc_msch_wdata_o.strb == '1
+                            : mdc_msch_req_o.tag.src == SrcMdcFill))
+  else $fatal(1, "%m: a_msch_full_line");
+
+  a_no_ready_in_reset :
+  assert property (@(posedge clk_i) !run_q |-> !lcmp_mdc_ready_o && !csr_mdc_clear_ready_o)
+  else $fatal(1, "%m: a_no_ready_in_reset");
+
+  // ==========================================================================
+  // Output FIFO
+  // ==========================================================================
+  a_out_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_push |-> out_count < MdcOutCntW'(MdcOutDepth))
+  else $fatal(1, "%m: a_out_room");
+
+  // ==========================================================================
+  // Hit stage invariants
+  // ==========================================================================
+  a_hit_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q |-> $onehot0(hit_vec))
+  else $fatal(1, "%m: a_hit_onehot");
+
+  a_nack_host_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_valid_q && nack |-> s2_req_q.kind == KindHost && !s2_req_q.replay)
+  else $fatal(1, "%m: a_nack_host_only");
+
+  a_victim_eligible :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    t_alloc |-> victim_ok && !way_pend[victim_way] && !way_pin[victim_way])
+  else $fatal(1, "%m: a_victim_eligible");
+
+  a_mshr_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !mshr_dup)
+  else $fatal(1, "%m: a_mshr_unique");
+
+endmodule
+
+bind svr_mdc svr_mdc_chk u_mdc_chk (.*);

@@ -1,0 +1,62 @@
+// ============================================================================
+// svr_mdc_mshr_chk.sv : assertions for the MSHRs and wait queues
+// ============================================================================
+
+/* verilator lint_off SYNCASYNCNET */  // assertions sample the reset
+module svr_mdc_mshr_chk
+  import svr_pkg::*;
+  import svr_mdc_pkg::*;
+(
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input logic                                 fill_ret,
+    input logic [  MshrW-1:0]                   fill_ret_idx,
+    input logic [NumMshr-1:0]                   valid_q,
+    input logic [NumMshr-1:0]                   sent_q,
+    input logic [NumMshr-1:0]                   filled_q,
+    input logic [NumMshr-1:0]                   wb_q,
+    input logic [NumMshr-1:0][MdcQueuePtrW-1:0] count_o,
+    input logic                                 append_i,
+    input logic [  MshrW-1:0]                   append_mshr_i,
+    input logic                                 alloc_i,
+    input logic                                 free_any_o,
+    input logic                                 dequeue_i,
+    input logic [  MshrW-1:0]                   dequeue_mshr_i,
+    input logic                                 release_i,
+    input logic [  MshrW-1:0]                   release_mshr_i
+);
+
+  a_fill_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_ret |-> valid_q[fill_ret_idx] && sent_q[fill_ret_idx] &&
+                 !filled_q[fill_ret_idx] && !wb_q[fill_ret_idx])
+  else $fatal(1, "%m: a_fill_expected");
+
+  a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> free_any_o)
+  else $fatal(1, "%m: a_alloc_free");
+
+  a_queue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    append_i && !alloc_i |-> valid_q[append_mshr_i] &&
+                             count_o[append_mshr_i] < MdcQueuePtrW'(MdcQueueNum))
+  else $fatal(1, "%m: a_queue_room");
+
+  a_dequeue_nonempty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dequeue_i |-> valid_q[dequeue_mshr_i] && count_o[dequeue_mshr_i] != '0)
+  else $fatal(1, "%m: a_dequeue_nonempty");
+
+  a_release_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    release_i |-> valid_q[release_mshr_i] && filled_q[release_mshr_i])
+  else $fatal(1, "%m: a_release_valid");
+
+  a_release_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    release_i |-> count_o[release_mshr_i] <= MdcQueuePtrW'(1'b1))
+  else $fatal(1, "%m: a_release_empty");
+
+endmodule
+
+bind svr_mdc_mshr svr_mdc_mshr_chk u_mdc_mshr_chk (.*);

@@ -1,0 +1,8 @@
+rtl/mdc/svr_mdc_pkg.sv
+rtl/mdc/svr_plc.sv
+rtl/mdc/svr_mdc_tag.sv
+rtl/mdc/svr_mdc_data.sv
+rtl/mdc/svr_mdc_mshr.sv
+rtl/mdc/svr_mdc_wb.sv
+rtl/mdc/svr_mdc_int.sv
+rtl/mdc/svr_mdc.sv
