@@ -1,0 +1,320 @@
+11.1 Register access
+--------------------
+
+Every register is 32 bits wide at a 32-bit aligned byte offset of the APB
+address space. Transfers complete without wait states, except that a
+transfer whose access phase falls in the first cycle after reset is
+extended by one cycle. Read data is sampled in the setup phase of the
+transfer. ``apb_pprot_i`` is ignored.
+
+A transfer to an address that is not in the map, including any address
+with bits 1:0 not zero, completes with PSLVERR. A write with PSLVERR changes
+nothing and a read with PSLVERR returns zero. Writes to read-only registers
+and read-only bits complete with OKAY and are ignored. Reserved bits read as
+zero. The following table lists the access types.
+
+======  ===================================================================
+Type    Behaviour
+======  ===================================================================
+RO      Read only. Writes are ignored.
+RW      Read and write. Only the bytes whose ``apb_pstrb_i`` bit is set are
+        written.
+W1C     A write of 1 clears the bit, in strobed bytes only. A bit set by
+        hardware in the cycle of the write stays set.
+WO      Command register. Reads return zero. Bytes whose strobe is clear
+        are taken as zero, so a go bit in an unstrobed byte does nothing.
+WC      Any write clears the register, whatever its data and strobes.
+======  ===================================================================
+
+11.2 Register map
+-----------------
+
+The following table lists the registers. Blocks of registers repeat for
+each region entry *n* (0 to 15) and partition *p* (0 to 15) at the stride
+given in the offset. The C header ``include/svr_regs.h`` and the
+SystemVerilog header ``include/svr_regs.svh`` carry the same offsets, field
+masks and reset values with the prefix ``SVR_``.
+
+===================  ====================  ======  ============  ===========================================
+Offset               Name                  Type    Reset         Description
+===================  ====================  ======  ============  ===========================================
+0x0000               ID                    RO      0x53564952    Block identifier
+0x0004               VERSION               RO      0x00010000    Version 1.0
+0x0008               STATUS                RO      0x00000000    Command in progress
+0x0010               IRQ_STATUS            W1C     0x00000000    Interrupt causes
+0x0014               IRQ_ENABLE            RW      0x00000000    Interrupt cause enables
+0x0018               ERR_STATUS            W1C     0x00000000    Error codes seen
+0x001C               ERR_COUNT             WC      0x00000000    Errors reported, saturating
+0x0020               ERR_LOG               RO      0x00000000    First logged error; bit 31 is W1C
+0x0024               ERR_ADDR_LO           RO      0x00000000    Address of the logged error, bits 31:0
+0x0028               ERR_ADDR_HI           RO      0x00000000    Address of the logged error, bits 47:32
+0x0100               RGN_BASE_LO           RW      0x00000000    Staged first host page, bits 31:0
+0x0104               RGN_BASE_HI           RW      0x00000000    Staged first host page, bits 35:32
+0x0108               RGN_LIMIT_LO          RW      0x00000000    Staged last host page, bits 31:0
+0x010C               RGN_LIMIT_HI          RW      0x00000000    Staged last host page, bits 35:32
+0x0110               RGN_FRAME             RW      0x00000000    Staged DRAM frame of page index 0
+0x0114               RGN_DESC              RW      0x00000000    Staged DRAM frame of descriptor 0
+0x0118               RGN_MODE              RW      0x00000000    Staged enable and mode
+0x011C               RGN_COMMIT            WO      \-            Commit the staged entry
+0x0200 + 0x20·n      RGN_n_BASE_LO         RO      0x00000000    Committed entry n, same layout as
+                                                                 RGN_BASE_LO to RGN_MODE at +0x00 to +0x18
+0x0400 + 0x40·p      PART_p_*              RW      see 11.6      Partition p configuration
+0x0C00               MSCH_MAP              RW      0x0012120D    DRAM address map
+0x0C04               MSCH_WQ               RW      0x00001030    Write drain watermarks
+0x0C08               MSCH_RUN              RW      0x01000008    Row run and age limits
+0x0C40               TIER_SAMPLE           RW      0x00000000    Hotness sample rate
+0x0C44               TIER_PROMOTE          RW      0x00000000    Promotion threshold
+0x0C80               FRAME_POOL_BASE       RW      0x00000000    First frame of the frame pool
+0x0C84               FRAME_POOL_LIMIT      RW      0x00000000    Last frame of the frame pool
+0x0C88               CHUNK_POOL_BASE       RW      0x00000000    First chunk of the chunk pool
+0x0C8C               CHUNK_POOL_LIMIT      RW      0x00000000    Last chunk of the chunk pool
+0x0C90               STACK_BASE            RW      0x00000000    DRAM frame of the free-list stacks
+0x0D00               CMD_FLUSH             WO      \-            Write back every dirty descriptor
+0x0D10               CMD_CLEAR_PAGE        RW      0x00000000    Page index for the page clear
+0x0D14               CMD_CLEAR_GO          WO      \-            Start a page clear
+0x0D20               CMD_FREE_BASE         RW      0x00000000    First entry of a free range
+0x0D24               CMD_FREE_COUNT        RW      0x00000000    Entries in a free range
+0x0D28               CMD_FREE_GO           WO      \-            Push a free range (refused)
+0x0E00               CNT_CLEAR             WO      \-            Clear every usage counter
+0x1000 + 0x20·p      CNT_p_*               RO      0x00000000    Partition p usage counters
+===================  ====================  ======  ============  ===========================================
+
+11.3 Status and interrupt
+-------------------------
+
+``STATUS`` shows which command runs. At most one bit is set. A bit is set
+from the cycle after the go write until the command completes or is
+refused, so a read that follows a go always sees it.
+
+=====  ===========  ===============================================================
+Bit    Field        Meaning
+=====  ===========  ===============================================================
+0      COMMIT       Region commit in progress
+1      WALK         Flush in progress
+2      CLEAR        Page clear in progress
+=====  ===========  ===============================================================
+
+``IRQ_STATUS`` collects the interrupt causes and ``IRQ_ENABLE`` has the same
+layout. ``irq_o`` is high when ``IRQ_STATUS & IRQ_ENABLE`` is non-zero, one
+cycle after the status bit is set, and stays high until the cause is
+cleared or disabled.
+
+=====  ===========  ===============================================================
+Bit    Field        Set when
+=====  ===========  ===============================================================
+0      ERR_LOGGED   An error is captured in ``ERR_LOG``
+1      ERR_LOST     An error is reported and not captured, because the log is
+                    full or another source reported in the same cycle
+2      COMMIT_DONE  A region commit has written its entry
+3      FLUSH_DONE   A flush has completed
+4      CLEAR_DONE   A page clear has completed
+=====  ===========  ===============================================================
+
+11.4 Errors
+-----------
+
+Every error reported by a unit or by a refused command sets bit *code* of
+``ERR_STATUS`` and increments ``ERR_COUNT``, which stops at 0xFFFFFFFF.
+Several errors can be reported in one cycle, and all of them are counted.
+A write to ``ERR_COUNT`` clears it, and errors reported in the cycle of the
+write are counted after the clear.
+
+``ERR_LOG`` captures the first error while its valid bit is clear. When
+several errors arrive in one cycle, the one from the lowest-numbered source
+is captured: host port, descriptor cache, decoder, refused check of a
+command, refused go. Writing 1 to bit 31 in a strobed byte clears the valid
+bit and re-arms the log, and an error reported in the cycle of that write
+is captured. The other fields keep their values until the next capture.
+
+=======  ======  ==================================================================
+Bits     Field   Meaning
+=======  ======  ==================================================================
+3:0      CODE    Error code (section 9)
+11:8     PART    Partition of the request, 0 for commands
+19:16    REGION  Region entry of the request, or the entry named by the command
+31       VALID   The log holds an error
+=======  ======  ==================================================================
+
+``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` hold the 48-bit address of the logged
+error. It is the region-relative byte address of the line for host line
+errors, the DRAM byte address for descriptor errors, and the register
+offset of the go register (for example 0x011C) for a refused command.
+
+11.5 Region staging and commit
+------------------------------
+
+A region entry is written in the staging registers and then committed to
+entry *n* of the table by writing ``RGN_COMMIT`` with GO set. The committed
+table is read back at 0x0200 + 0x20·*n* in the staging layout. The staging
+registers can be rewritten as soon as the commit has been written, because
+the commit copies them when it starts.
+
+==============  ======  =====================================================
+Register        Bits    Field
+==============  ======  =====================================================
+RGN_BASE_LO     31:0    First host page, bits 31:0 (host address bits 43:12)
+RGN_BASE_HI     3:0     First host page, bits 35:32
+RGN_LIMIT_LO    31:0    Last host page (inclusive), bits 31:0
+RGN_LIMIT_HI    3:0     Last host page, bits 35:32
+RGN_FRAME       23:0    DRAM frame of page index 0 (bypass, compress in place)
+RGN_DESC        23:0    DRAM frame of the descriptor of page index 0
+RGN_MODE        0       EN: entry enabled
+RGN_MODE        2:1     MODE: 0 bypass, 1 compress in place, 2 tiered, 3 reserved
+RGN_COMMIT      3:0     ENTRY: table entry to write
+RGN_COMMIT      31      GO
+==============  ======  =====================================================
+
+A commit is refused as a command error (code 9, the entry in REGION) and
+changes nothing when a command is already running, or when the staged entry
+is enabled and any of the following holds:
+
+- The last page is below the first page.
+- The region has more than 2^25 pages (last − first ≥ 2^25).
+- The mode is tiered or reserved, because tiered mode is not built in this
+  release.
+
+A disabled entry is committed without these checks. Otherwise the commit
+runs these steps, with ``STATUS.COMMIT`` set throughout:
+
+1. ``csr_hif_region_hold_o[n]`` is asserted.
+2. From the second cycle of the hold on, the block waits until
+   ``hif_csr_region_busy_i[n]`` is low.
+3. When the old entry is enabled in compress-in-place mode, a descriptor
+   walk with invalidate runs over its descriptor lines, from line
+   ``RGN_DESC·64`` to that line plus (last − first), as 30-bit DRAM line
+   addresses. ``csr_mdc_walk_req_o`` stays high until
+   ``mdc_csr_walk_done_i`` pulses.
+4. The entry is written, the hold is released in the same cycle,
+   ``STATUS.COMMIT`` clears and ``IRQ_STATUS.COMMIT_DONE`` is set.
+
+Software keeps the descriptor array of a compress-in-place region inside
+DRAM, so that the walk range does not wrap past line 2^30 − 1.
+
+11.6 Partition configuration
+----------------------------
+
+Partition *p* has the following registers at 0x0400 + 0x40·*p* + offset.
+The tracker, MSHR and write-queue limits drive ``csr_part_o`` and take
+effect at once. The token, frame and chunk registers are stored and read
+back but have no effect in this release, because the regulator, the
+allocator and the tiering units are not built.
+
+======  ================  ======  ===========  =================================================
+Offset  Register          Bits    Reset        Field
+======  ================  ======  ===========  =================================================
+0x00    PART_MODE         0       0            HARD: 1 hard reservation, 0 work-conserving share
+0x04    PART_RD_TRK       7:0     0            MIN read trackers reserved
+0x04    PART_RD_TRK       23:16   128          MAX read trackers
+0x08    PART_WR_TRK       6:0     0            MIN write trackers reserved
+0x08    PART_WR_TRK       22:16   64           MAX write trackers
+0x0C    PART_MSHR         4:0     16           MAX descriptor-cache MSHRs
+0x10    PART_WQ           6:0     56           MAX scheduler write entries held by host writes
+0x14    PART_HOST_TOKEN   15:0    0            RATE, host lines per 1,024 cycles (no effect)
+0x14    PART_HOST_TOKEN   31:16   0            DEPTH, bucket size in lines (no effect)
+0x18    PART_BG_TOKEN     31:0    0            Background bucket, as PART_HOST_TOKEN (no effect)
+0x1C    PART_FRAME_QUOTA  23:0    0            Frame quota (no effect)
+0x20    PART_FRAME_RSV    23:0    0            Frames reserved (no effect)
+0x24    PART_CHUNK_QUOTA  26:0    0            Chunk quota (no effect)
+0x28    PART_CHUNK_RSV    26:0    0            Chunks reserved (no effect)
+0x2C    PART_FRAME_HIGH   23:0    0            Sweep start watermark in frames (no effect)
+0x30    PART_FRAME_LOW    23:0    0            Sweep stop watermark in frames (no effect)
+======  ================  ======  ===========  =================================================
+
+11.7 Scheduler
+--------------
+
+The scheduler registers drive ``csr_msch_cfg_o``. Bit positions in
+``MSCH_MAP`` are positions in the DRAM byte address.
+
+==========  ======  =====  =============================================================
+Register    Bits    Reset  Field
+==========  ======  =====  =============================================================
+MSCH_MAP    5:0     13     BANK_LSB, lowest bit of the 5-bit bank group and bank number
+MSCH_MAP    13:8    18     ROW_LSB, lowest bit of the row
+MSCH_MAP    20:16   18     ROW_BITS, row width (10 to 18)
+MSCH_WQ     6:0     48     HIGH, write queue level at which draining starts
+MSCH_WQ     14:8    16     LOW, write queue level at which draining stops
+MSCH_RUN    3:0     8      RUN_MAX, longest run of same-row requests
+MSCH_RUN    25:16   256    AGE_MAX, cycles after which a waiting request is served first
+==========  ======  =====  =============================================================
+
+11.8 Tiering and pools
+----------------------
+
+These registers are stored and read back but have no effect in this
+release.
+
+==================  ======  ============================================================
+Register            Bits    Field
+==================  ======  ============================================================
+TIER_SAMPLE         3:0     One host access in 2^k to a tiered page counts its hotness
+TIER_PROMOTE        3:0     Hotness at which a compressed page is promoted
+FRAME_POOL_BASE     23:0    First DRAM frame of the frame pool
+FRAME_POOL_LIMIT    23:0    Last DRAM frame of the frame pool
+CHUNK_POOL_BASE     26:0    First chunk pointer of the chunk pool
+CHUNK_POOL_LIMIT    26:0    Last chunk pointer of the chunk pool
+STACK_BASE          23:0    First DRAM frame of the free-list stacks
+==================  ======  ============================================================
+
+11.9 Commands
+-------------
+
+One command runs at a time. A go written while a commit, flush or page
+clear runs is refused as a command error in the cycle of the write, and
+the running command continues.
+
+==================  ======  ===============================================================
+Register            Bits    Field
+==================  ======  ===============================================================
+CMD_FLUSH           0       GO: write back every dirty descriptor
+CMD_CLEAR_PAGE      24:0    Page index within the region
+CMD_CLEAR_GO        3:0     REGION: table entry of the page
+CMD_CLEAR_GO        31      GO
+CMD_FREE_BASE       26:0    First frame or chunk of the range (stored only)
+CMD_FREE_COUNT      26:0    Number of entries (stored only)
+CMD_FREE_GO         31      GO: refused
+CNT_CLEAR           0       GO: clear every usage counter
+==================  ======  ===============================================================
+
+A flush requests a descriptor walk over all lines without invalidate
+(``csr_mdc_walk_lo_o`` = 0, ``csr_mdc_walk_hi_o`` = 2^30 − 1,
+``csr_mdc_walk_inval_o`` = 0). ``STATUS.WALK`` is set until
+``mdc_csr_walk_done_i`` pulses, and ``IRQ_STATUS.FLUSH_DONE`` is then set.
+
+A page clear writes the descriptor of one compress-in-place page as zero,
+which also clears its poison. It is refused as a command error (code 9, the
+region in REGION) when the committed entry is not enabled in
+compress-in-place mode or the page index is above last − first. Otherwise
+``csr_mdc_clear_valid_o`` is raised with line ``RGN_DESC·64`` plus the page
+index until ``csr_mdc_clear_ready_i``, and the command completes when
+``mdc_csr_clear_done_i`` pulses, in the cycle of the handshake or later.
+``STATUS.CLEAR`` is set until then, and ``IRQ_STATUS.CLEAR_DONE`` is set at
+the end.
+
+The free-range push belongs to the allocator, which is not built in this
+release, so every go written to ``CMD_FREE_GO`` is refused as a command
+error.
+
+11.10 Usage counters
+--------------------
+
+Partition *p* has the following counters at 0x1000 + 0x20·*p* + offset.
+``CNT_CLEAR`` with GO set clears every counter, and events in the cycle of
+that write are not counted.
+
+======  ===========  ====================================================================
+Offset  Register     Counts
+======  ===========  ====================================================================
+0x00    RD_LINES     Host read lines dispatched, 32-bit wrapping
+0x04    WR_LINES     Host write lines dispatched, 32-bit wrapping (merge reads excluded)
+0x08    BYTES_LO     Bytes moved on the memory port, bits 31:0, 64 per full beat and 32
+                     per narrow beat, reads and writes together
+0x0C    BYTES_HI     Bytes moved, bits 63:32, as captured by the last read of BYTES_LO
+                     of the same partition
+0x10    BG_LINES     Background lines, zero in this release
+0x14    FRAMES       Frames in use, zero in this release
+0x18    CHUNKS       Chunks in use, zero in this release
+======  ===========  ====================================================================
+
+Software reads ``BYTES_LO`` and then ``BYTES_HI`` to get a consistent 64-bit
+count.

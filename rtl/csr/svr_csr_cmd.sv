@@ -1,0 +1,430 @@
+// ============================================================================
+// svr_csr_cmd.sv : region table, commit, flush and page clear
+// ============================================================================
+
+module svr_csr_cmd
+  import svr_pkg::*;
+  import svr_csr_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // register access
+    input  logic      wr_en_i,
+    input  csr_addr_t wr_addr_i,
+    input  csr_data_t wr_data_i,
+    input  csr_data_t wr_mask_i,
+    input  csr_addr_t rd_addr_i,
+    output logic      rd_hit_o,
+    output csr_data_t rd_data_o,
+
+    // region table and hold
+    output svr_region_t [NumRegion-1:0] csr_region_o,
+    output logic        [NumRegion-1:0] csr_hif_region_hold_o,
+    input  logic        [NumRegion-1:0] hif_csr_region_busy_i,
+
+    // descriptor walk and page clear
+    output logic                csr_mdc_walk_req_o,
+    output logic                csr_mdc_walk_inval_o,
+    output logic [MemLineW-1:0] csr_mdc_walk_lo_o,
+    output logic [MemLineW-1:0] csr_mdc_walk_hi_o,
+    input  logic                mdc_csr_walk_done_i,
+    output logic                csr_mdc_clear_valid_o,
+    input  logic                csr_mdc_clear_ready_i,
+    output logic [MemLineW-1:0] csr_mdc_clear_line_o,
+    input  logic                mdc_csr_clear_done_i,
+
+    // status, interrupt causes and command errors
+    output logic     [StatusW-1:0] status_o,
+    output logic                   irq_commit_done_o,
+    output logic                   irq_flush_done_o,
+    output logic                   irq_clear_done_o,
+    output logic     [        1:0] cmd_err_valid_o,
+    output svr_err_t [        1:0] cmd_err_o
+);
+
+  typedef enum logic [3:0] {
+    CmdIdle,
+    CmdCommitSpan,
+    CmdCommitCheck,
+    CmdHold,
+    CmdDrain,
+    CmdCommitWalk,
+    CmdFlushWalk,
+    CmdClearSpan,
+    CmdClearCheck,
+    CmdClearReq,
+    CmdClearWait
+  } cmd_state_e;
+
+  localparam int unsigned FrameW = MemFrameW;
+  localparam int unsigned BaseLoW = 32;
+  localparam int unsigned BaseHiW = HostPageW - BaseLoW;
+  localparam int unsigned FreeW = ChunkPtrW;
+  localparam int unsigned TableSelLsb = RgnStrideW;
+  localparam int unsigned TableLsb = RgnStrideW + RegionW;
+
+  typedef enum logic [2:0] {
+    RgnBaseLo,
+    RgnBaseHi,
+    RgnLimitLo,
+    RgnLimitHi,
+    RgnFrame,
+    RgnDesc,
+    RgnMode
+  } rgn_reg_e;
+
+  // staging and command parameters
+  logic [HostPageW-1:0] stage_base_q;
+  logic [HostPageW-1:0] stage_limit_q;
+  logic [FrameW-1:0] stage_frame_q;
+  logic [FrameW-1:0] stage_desc_q;
+  logic stage_en_q;
+  svr_mode_e stage_mode_q;
+  logic [PageIdxW-1:0] clear_page_q;
+  logic [FreeW-1:0] free_base_q;
+  logic [FreeW-1:0] free_count_q;
+
+  // sequencer
+  cmd_state_e state_q;
+  logic [RegionW-1:0] entry_q;
+  svr_region_t pending_q;
+  logic [SpanW-1:0] new_span_q;
+  logic [SpanW-1:0] old_span_q;
+  logic [PageIdxW-1:0] page_q;
+  logic old_managed_q;
+  svr_region_t [NumRegion-1:0] region_q;
+  logic [NumRegion-1:0] hold_q;
+  logic walk_req_q;
+  logic walk_inval_q;
+  logic [MemLineW-1:0] walk_lo_q;
+  logic [MemLineW-1:0] walk_hi_q;
+  logic clear_valid_q;
+  logic [MemLineW-1:0] clear_line_q;
+
+  csr_data_t wr_field;
+  logic commit_go;
+  logic flush_go;
+  logic clear_go;
+  logic free_go;
+  logic any_go;
+  svr_region_t staged;
+  /* verilator lint_off UNUSEDSIGNAL */  // the checks need no frame base
+  svr_region_t table_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SpanW-1:0] new_span;
+  logic [SpanW-1:0] table_span;
+  logic [MemLineW-1:0] table_desc_line;
+  logic new_invalid;
+  logic clear_invalid;
+  logic check_err;
+  logic write_entry;
+  csr_addr_t go_addr;
+
+  rgn_reg_e rd_reg;
+  logic [RegionW-1:0] rd_entry;
+  logic rd_in_table;
+  svr_region_t rd_table_entry;
+
+  // ==========================================================================
+  // Command writes
+  // ==========================================================================
+  // Unstrobed bytes of a command write read as zero
+  assign wr_field  = wr_data_i & wr_mask_i;
+  assign commit_go = wr_en_i && wr_addr_i == OffRgnCommit && wr_field[GoBit];
+  assign flush_go  = wr_en_i && wr_addr_i == OffCmdFlush && wr_field[0];
+  assign clear_go  = wr_en_i && wr_addr_i == OffCmdClearGo && wr_field[GoBit];
+  assign free_go   = wr_en_i && wr_addr_i == OffCmdFreeGo && wr_field[GoBit];
+  assign any_go    = commit_go || flush_go || clear_go || free_go;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_base_q  <= '0;
+      stage_limit_q <= '0;
+      stage_frame_q <= '0;
+      stage_desc_q  <= '0;
+      stage_en_q    <= 1'b0;
+      stage_mode_q  <= ModeBypass;
+      clear_page_q  <= '0;
+      free_base_q   <= '0;
+      free_count_q  <= '0;
+    end else if (wr_en_i) begin
+      unique case (wr_addr_i)
+        OffRgnBaseLo:
+        stage_base_q[BaseLoW-1:0] <= masked_write(stage_base_q[BaseLoW-1:0], wr_data_i, wr_mask_i);
+        OffRgnBaseHi:
+        stage_base_q[HostPageW-1:BaseLoW] <= BaseHiW'(masked_write(
+            32'(stage_base_q[HostPageW-1:BaseLoW]), wr_data_i, wr_mask_i
+        ));
+        OffRgnLimitLo:
+        stage_limit_q[BaseLoW-1:0] <= masked_write(
+            stage_limit_q[BaseLoW-1:0], wr_data_i, wr_mask_i
+        );
+        OffRgnLimitHi:
+        stage_limit_q[HostPageW-1:BaseLoW] <= BaseHiW'(masked_write(
+            32'(stage_limit_q[HostPageW-1:BaseLoW]), wr_data_i, wr_mask_i
+        ));
+        OffRgnFrame:
+        stage_frame_q <= FrameW'(masked_write(32'(stage_frame_q), wr_data_i, wr_mask_i));
+        OffRgnDesc: stage_desc_q <= FrameW'(masked_write(32'(stage_desc_q), wr_data_i, wr_mask_i));
+        OffRgnMode: begin
+          if (wr_mask_i[0]) begin
+            stage_en_q   <= wr_data_i[0];
+            stage_mode_q <= svr_mode_e'(wr_data_i[2:1]);
+          end
+        end
+        OffCmdClearPage:
+        clear_page_q <= PageIdxW'(masked_write(32'(clear_page_q), wr_data_i, wr_mask_i));
+        OffCmdFreeBase: free_base_q <= FreeW'(masked_write(32'(free_base_q), wr_data_i, wr_mask_i));
+        OffCmdFreeCount:
+        free_count_q <= FreeW'(masked_write(32'(free_count_q), wr_data_i, wr_mask_i));
+        default: ;
+      endcase
+    end
+  end
+
+  assign staged.en = stage_en_q;
+  assign staged.mode = stage_mode_q;
+  assign staged.base = stage_base_q;
+  assign staged.limit = stage_limit_q;
+  assign staged.frame_base = stage_frame_q;
+  assign staged.desc_base = stage_desc_q;
+
+  // ==========================================================================
+  // Entry checks
+  // ==========================================================================
+  // Both spans carry a borrow bit on top, set when limit is below base
+  assign table_entry = region_q[entry_q];
+  assign new_span = {1'b0, pending_q.limit} - {1'b0, pending_q.base};
+  assign table_span = {1'b0, table_entry.limit} - {1'b0, table_entry.base};
+  assign table_desc_line = {table_entry.desc_base, {LineOffW{1'b0}}};
+
+  assign new_invalid = pending_q.en && (new_span_q[SpanW-1] || |new_span_q[HostPageW-1:PageIdxW]
+                       || !(pending_q.mode inside {ModeBypass, ModeCip}));
+
+  assign clear_invalid = !table_entry.en || table_entry.mode != ModeCip
+                         || old_span_q[SpanW-1] || HostPageW'(page_q) > old_span_q[HostPageW-1:0];
+
+  assign check_err = (state_q == CmdCommitCheck && new_invalid)
+                     || (state_q == CmdClearCheck && clear_invalid);
+
+  assign write_entry = (state_q == CmdDrain && !hif_csr_region_busy_i[entry_q] && !old_managed_q)
+                       || (state_q == CmdCommitWalk && mdc_csr_walk_done_i);
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= CmdIdle;
+      entry_q       <= '0;
+      pending_q     <= '0;
+      new_span_q    <= '0;
+      old_span_q    <= '0;
+      page_q        <= '0;
+      old_managed_q <= 1'b0;
+      hold_q        <= '0;
+      walk_req_q    <= 1'b0;
+      walk_inval_q  <= 1'b0;
+      walk_lo_q     <= '0;
+      walk_hi_q     <= '0;
+      clear_valid_q <= 1'b0;
+      clear_line_q  <= '0;
+    end else begin
+      unique case (state_q)
+        CmdIdle: begin
+          if (commit_go) begin
+            entry_q   <= wr_field[RegionW-1:0];
+            pending_q <= staged;
+            state_q   <= CmdCommitSpan;
+          end else if (flush_go) begin
+            walk_req_q   <= 1'b1;
+            walk_inval_q <= 1'b0;
+            walk_lo_q    <= '0;
+            walk_hi_q    <= '1;
+            state_q      <= CmdFlushWalk;
+          end else if (clear_go) begin
+            entry_q <= wr_field[RegionW-1:0];
+            page_q  <= clear_page_q;
+            state_q <= CmdClearSpan;
+          end
+        end
+
+        // commit
+        CmdCommitSpan: begin
+          new_span_q <= new_span;
+          old_span_q <= table_span;
+          state_q    <= CmdCommitCheck;
+        end
+        CmdCommitCheck: begin
+          if (new_invalid) begin
+            state_q <= CmdIdle;
+          end else begin
+            hold_q[entry_q] <= 1'b1;
+            old_managed_q   <= table_entry.en && table_entry.mode == ModeCip;
+            walk_lo_q       <= table_desc_line;
+            walk_hi_q       <= table_desc_line + old_span_q[MemLineW-1:0];
+            walk_inval_q    <= 1'b1;
+            state_q         <= CmdHold;
+          end
+        end
+        CmdHold: state_q <= CmdDrain;
+        CmdDrain: begin
+          if (!hif_csr_region_busy_i[entry_q]) begin
+            if (old_managed_q) begin
+              walk_req_q <= 1'b1;
+              state_q    <= CmdCommitWalk;
+            end else begin
+              hold_q  <= '0;
+              state_q <= CmdIdle;
+            end
+          end
+        end
+        CmdCommitWalk: begin
+          if (mdc_csr_walk_done_i) begin
+            walk_req_q <= 1'b0;
+            hold_q     <= '0;
+            state_q    <= CmdIdle;
+          end
+        end
+
+        // flush
+        CmdFlushWalk: begin
+          if (mdc_csr_walk_done_i) begin
+            walk_req_q <= 1'b0;
+            state_q    <= CmdIdle;
+          end
+        end
+
+        // page clear
+        CmdClearSpan: begin
+          old_span_q <= table_span;
+          state_q    <= CmdClearCheck;
+        end
+        CmdClearCheck: begin
+          if (clear_invalid) begin
+            state_q <= CmdIdle;
+          end else begin
+            clear_valid_q <= 1'b1;
+            clear_line_q  <= table_desc_line + MemLineW'(page_q);
+            state_q       <= CmdClearReq;
+          end
+        end
+        CmdClearReq: begin
+          if (csr_mdc_clear_ready_i) begin
+            clear_valid_q <= 1'b0;
+            state_q       <= mdc_csr_clear_done_i ? CmdIdle : CmdClearWait;
+          end
+        end
+        CmdClearWait: begin
+          if (mdc_csr_clear_done_i) begin
+            state_q <= CmdIdle;
+          end
+        end
+        default: state_q <= CmdIdle;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Region table
+  // ==========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      region_q <= '0;
+    end else if (write_entry) begin
+      region_q[entry_q] <= pending_q;
+    end
+  end
+
+  assign csr_region_o = region_q;
+  assign csr_hif_region_hold_o = hold_q;
+  assign csr_mdc_walk_req_o = walk_req_q;
+  assign csr_mdc_walk_inval_o = walk_inval_q;
+  assign csr_mdc_walk_lo_o = walk_lo_q;
+  assign csr_mdc_walk_hi_o = walk_hi_q;
+  assign csr_mdc_clear_valid_o = clear_valid_q;
+  assign csr_mdc_clear_line_o = clear_line_q;
+
+  // ==========================================================================
+  // Status, completion and errors
+  // ==========================================================================
+  assign status_o[StatusCommit] = state_q inside {CmdCommitSpan, CmdCommitCheck, CmdHold, CmdDrain,
+                                                  CmdCommitWalk};
+  assign status_o[StatusWalk] = state_q == CmdFlushWalk;
+  assign status_o[StatusClear]  = state_q inside {CmdClearSpan, CmdClearCheck, CmdClearReq,
+                                                  CmdClearWait};
+
+  assign irq_commit_done_o = write_entry;
+  assign irq_flush_done_o = state_q == CmdFlushWalk && mdc_csr_walk_done_i;
+  assign irq_clear_done_o = mdc_csr_clear_done_i && (state_q == CmdClearWait
+                            || (state_q == CmdClearReq && csr_mdc_clear_ready_i));
+
+  // A refused check is reported when it is made, and a go that finds the
+  // sequencer busy, or any free-range go, in the cycle of its write
+  always_comb begin
+    go_addr = OffRgnCommit;
+    if (flush_go) begin
+      go_addr = OffCmdFlush;
+    end else if (clear_go) begin
+      go_addr = OffCmdClearGo;
+    end else if (free_go) begin
+      go_addr = OffCmdFreeGo;
+    end
+  end
+
+  always_comb begin
+    cmd_err_valid_o[0]  = check_err;
+    cmd_err_o[0].code   = ErrCmd;
+    cmd_err_o[0].part   = '0;
+    cmd_err_o[0].region = entry_q;
+    cmd_err_o[0].addr   = HostAddrW'(state_q == CmdClearCheck ? OffCmdClearGo : OffRgnCommit);
+
+    cmd_err_valid_o[1]  = any_go && (state_q != CmdIdle || free_go);
+    cmd_err_o[1].code   = ErrCmd;
+    cmd_err_o[1].part   = '0;
+    cmd_err_o[1].region = (commit_go || clear_go) ? wr_field[RegionW-1:0] : '0;
+    cmd_err_o[1].addr   = HostAddrW'(go_addr);
+  end
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+  assign rd_entry = rd_addr_i[TableSelLsb+:RegionW];
+  assign rd_reg = rgn_reg_e'(rd_addr_i[RgnStrideW-1:2]);
+  assign rd_in_table    = rd_addr_i[ApbAddrW-1:TableLsb] == OffRgnTable[ApbAddrW-1:TableLsb]
+                          && rd_addr_i[1:0] == 2'b00 && int'(rd_reg) < RgnRegs;
+  assign rd_table_entry = region_q[rd_entry];
+
+  always_comb begin
+    rd_hit_o  = 1'b1;
+    rd_data_o = '0;
+    if (rd_in_table) begin
+      unique case (rd_reg)
+        RgnBaseLo:  rd_data_o = rd_table_entry.base[BaseLoW-1:0];
+        RgnBaseHi:  rd_data_o = 32'(rd_table_entry.base[HostPageW-1:BaseLoW]);
+        RgnLimitLo: rd_data_o = rd_table_entry.limit[BaseLoW-1:0];
+        RgnLimitHi: rd_data_o = 32'(rd_table_entry.limit[HostPageW-1:BaseLoW]);
+        RgnFrame:   rd_data_o = 32'(rd_table_entry.frame_base);
+        RgnDesc:    rd_data_o = 32'(rd_table_entry.desc_base);
+        default:    rd_data_o = 32'({rd_table_entry.mode, rd_table_entry.en});
+      endcase
+    end else begin
+      unique case (rd_addr_i)
+        OffRgnBaseLo: rd_data_o = stage_base_q[BaseLoW-1:0];
+        OffRgnBaseHi: rd_data_o = 32'(stage_base_q[HostPageW-1:BaseLoW]);
+        OffRgnLimitLo: rd_data_o = stage_limit_q[BaseLoW-1:0];
+        OffRgnLimitHi: rd_data_o = 32'(stage_limit_q[HostPageW-1:BaseLoW]);
+        OffRgnFrame: rd_data_o = 32'(stage_frame_q);
+        OffRgnDesc: rd_data_o = 32'(stage_desc_q);
+        OffRgnMode: rd_data_o = 32'({stage_mode_q, stage_en_q});
+        OffCmdClearPage: rd_data_o = 32'(clear_page_q);
+        OffCmdFreeBase: rd_data_o = 32'(free_base_q);
+        OffCmdFreeCount: rd_data_o = 32'(free_count_q);
+        OffRgnCommit, OffCmdFlush, OffCmdClearGo, OffCmdFreeGo: rd_data_o = '0;
+        default: rd_hit_o = 1'b0;
+      endcase
+    end
+  end
+
+endmodule

@@ -1,0 +1,138 @@
+// ============================================================================
+// svr_csr_cnt.sv : per-partition usage counters
+// ============================================================================
+
+module svr_csr_cnt
+  import svr_pkg::*;
+  import svr_csr_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // events
+    input logic                 hif_disp_valid_i,
+    input svr_lop_e             hif_disp_op_i,
+    input logic     [PartW-1:0] hif_disp_part_i,
+    input logic                 msch_csr_beat_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // reads and writes count alike
+    input logic                 msch_csr_beat_write_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                 msch_csr_beat_narrow_i,
+    input logic     [PartW-1:0] msch_csr_beat_part_i,
+
+    // register access
+    input  logic      wr_en_i,
+    input  csr_addr_t wr_addr_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the go bit of CNT_CLEAR is decoded
+    input  csr_data_t wr_data_i,
+    input  csr_data_t wr_mask_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      rd_en_i,
+    input  csr_addr_t rd_addr_i,
+    output logic      rd_hit_o,
+    output csr_data_t rd_data_o
+);
+
+  // Bytes are counted in 32-byte units, the size of a narrow beat
+  localparam int unsigned UnitW = 5;
+  localparam int unsigned BytesW = 64;
+  localparam int unsigned UnitsW = BytesW - UnitW;
+
+  typedef logic [ApbDataW-1:0] line_cnt_t;
+  typedef logic [UnitsW-1:0] unit_cnt_t;
+
+  logic clear;
+  logic [NumPart-1:0] rd_event;
+  logic [NumPart-1:0] wr_event;
+  logic [NumPart-1:0] beat_event;
+  logic [1:0] beat_units;
+
+  line_cnt_t [NumPart-1:0] rd_lines_q;
+  line_cnt_t [NumPart-1:0] wr_lines_q;
+  unit_cnt_t [NumPart-1:0] units_q;
+  csr_data_t [NumPart-1:0] bytes_hi_q;
+
+  logic [PartW-1:0] rd_part;
+  cnt_reg_e rd_reg;
+  logic rd_in_range;
+  logic [BytesW-1:0] rd_bytes;
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+  assign clear = wr_en_i && wr_addr_i == OffCntClear && wr_mask_i[0] && wr_data_i[0];
+
+  always_comb begin
+    for (int p = 0; p < NumPart; p++) begin
+      rd_event[p]   = hif_disp_valid_i && hif_disp_op_i == LopRead && hif_disp_part_i == PartW'(p);
+      wr_event[p]   = hif_disp_valid_i && hif_disp_op_i == LopWrite && hif_disp_part_i == PartW'(p);
+      beat_event[p] = msch_csr_beat_valid_i && msch_csr_beat_part_i == PartW'(p);
+    end
+  end
+
+  assign beat_units = msch_csr_beat_narrow_i ? 2'd1 : 2'd2;
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+  // A clear drops the events of its own cycle
+  for (genvar p = 0; p < NumPart; p++) begin : g_part
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rd_lines_q[p] <= '0;
+        wr_lines_q[p] <= '0;
+        units_q[p]    <= '0;
+      end else if (clear) begin
+        rd_lines_q[p] <= '0;
+        wr_lines_q[p] <= '0;
+        units_q[p]    <= '0;
+      end else begin
+        if (rd_event[p]) begin
+          rd_lines_q[p] <= rd_lines_q[p] + 1'b1;
+        end
+        if (wr_event[p]) begin
+          wr_lines_q[p] <= wr_lines_q[p] + 1'b1;
+        end
+        if (beat_event[p]) begin
+          units_q[p] <= units_q[p] + UnitsW'(beat_units);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+  assign rd_part = rd_addr_i[CntStrideW+:PartW];
+  assign rd_reg = cnt_reg_e'(rd_addr_i[CntStrideW-1:2]);
+  assign rd_in_range = rd_addr_i[ApbAddrW-1:CntStrideW+PartW] == OffCnt[ApbAddrW-1:CntStrideW+PartW]
+                       && rd_addr_i[1:0] == 2'b00 && int'(rd_reg) < CntRegs;
+  assign rd_bytes = {units_q[rd_part], {UnitW{1'b0}}};
+
+  always_comb begin
+    rd_hit_o  = rd_in_range || rd_addr_i == OffCntClear;
+    rd_data_o = '0;
+    if (rd_in_range) begin
+      unique case (rd_reg)
+        CntRdLines: rd_data_o = rd_lines_q[rd_part];
+        CntWrLines: rd_data_o = wr_lines_q[rd_part];
+        CntBytesLo: rd_data_o = rd_bytes[31:0];
+        CntBytesHi: rd_data_o = bytes_hi_q[rd_part];
+        default:    rd_data_o = '0;
+      endcase
+    end
+  end
+
+  // Reading BYTES_LO captures BYTES_HI of the same partition, so the pair
+  // read in that order is consistent
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bytes_hi_q <= '0;
+    end else if (clear) begin
+      bytes_hi_q <= '0;
+    end else if (rd_en_i && rd_in_range && rd_reg == CntBytesLo) begin
+      bytes_hi_q[rd_part] <= rd_bytes[BytesW-1:32];
+    end
+  end
+
+endmodule
