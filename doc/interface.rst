@@ -99,9 +99,10 @@ Port                Dir  Width  Description
 ``apb_pwdata_i``    in   32     Write data
 ``apb_pstrb_i``     in   4      Write byte strobes
 ``apb_pprot_i``     in   3      Accepted, no effect
-``apb_pready_o``    out  1      High in every access phase (no wait states)
+``apb_pready_o``    out  1      High in every access phase out of reset (no
+                                wait states); see section 3
 ``apb_prdata_o``    out  32     Read data
-``apb_pslverr_o``   out  1      Unmapped address
+``apb_pslverr_o``   out  1      Unmapped or unaligned address
 ==================  ===  =====  ===============================================
 
 3 Reset
@@ -109,7 +110,9 @@ Port                Dir  Width  Description
 
 ``rst_ni`` resets every register asynchronously. Its deassertion is
 synchronized by two flops, so the logic leaves reset on the second rising
-edge of ``clk_i`` after ``rst_ni`` rises. While ``rst_ni`` is low and until
+edge of ``clk_i`` after ``rst_ni`` rises. ``apb_pready_o`` stays low for one
+more cycle, so an APB transfer whose setup phase fell in reset waits one
+cycle. While ``rst_ni`` is low and until
 the synchronized reset is released, every VALID and READY output of the two
 AXI ports is low, ``apb_pready_o`` is low and ``irq_o`` is low, so no port
 accepts a transfer while the logic behind it is in reset. A host request may
@@ -154,7 +157,7 @@ compress in place   home slot at the same address         ``desc_base*4096 + 64*
 ==================  ====================================  ==================================
 
 DRAM addresses wrap at 2^36. Software keeps data frames, descriptor arrays
-and the pools of section 12 disjoint.
+and the pools of section 11 disjoint.
 
 4.2 Region changes
 ------------------
