@@ -186,6 +186,11 @@ module svr_imc
   logic                  ldec_hif_wr_valid;
   svr_hwr_t              ldec_hif_wr;
 
+  // read fence, used by the allocator's deferred frees
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  hif_fence_done;  // no allocator in this release
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // error reports
   logic     [NumErrSrc-1:0] err_valid;
   svr_err_t [NumErrSrc-1:0] err;
@@ -263,7 +268,7 @@ module svr_imc
     .msch_hif_wcredit_valid_i (msch_hif_wcredit_valid),
     .msch_hif_wcredit_part_i  (msch_hif_wcredit_part),
     .fence_req_i              (1'b0),
-    .fence_done_o             (),
+    .fence_done_o             (hif_fence_done),
     .hif_csr_err_valid_o      (err_valid[ErrSrcHif]),
     .hif_csr_err_o            (err[ErrSrcHif])
   );

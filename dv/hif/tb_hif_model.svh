@@ -1,0 +1,894 @@
+// ============================================================================
+// tb_hif_model.svh : host driver, back-end responder and reference
+// ============================================================================
+
+  // ==========================================================================
+  // Knobs
+  // ==========================================================================
+  int p_ar = 60;
+  int p_aw = 60;
+  int p_w = 70;
+  int p_rready = 80;
+  int p_bready = 80;
+  int p_lcmp_ready = 80;
+  int lat_min = 2;
+  int lat_max = 30;
+  int done_max = 10;
+  int p_nack = 0;
+  int p_wake = 0;
+  int p_rderr = 0;
+  int p_wrerr = 0;
+  int p_mergeerr = 0;
+  int p_credit_ldec = 30;
+  bit nack_first_only = 1'b0;
+  int watchdog_limit = 4000;
+
+  // ==========================================================================
+  // Traffic and expectation records
+  // ==========================================================================
+  typedef struct {
+    int          id;
+    longint      addr;
+    int          len;
+    int          size;
+    int          burst;
+    int          part;
+  } ax_t;
+
+  typedef struct {
+    logic [HostDataW-1:0] data;
+    logic [HostStrbW-1:0] strb;
+    bit                   last;
+  } wbeat_t;
+
+  typedef struct {
+    int          id;
+    longint      line;
+    int          resp;
+    bit          last;
+    int          part;
+    int          region;
+    logic [HostStrbW-1:0] lanes;
+    int          bkey;
+  } xline_t;
+
+  typedef struct {
+    int          id;
+    longint      line;
+    int          resp;
+    bit          last;
+    bit          dc;
+    logic [HostDataW-1:0] data;
+    int          part;
+    int          region;
+    longint      seq;
+    longint      t_nack;
+    longint      t_alloc;
+    longint      t_disp;
+    longint      t_done;
+    bit          done;
+  } robj_t;
+
+  typedef struct {
+    longint      line;
+    logic [HostDataW-1:0] data;
+    logic [HostStrbW-1:0] strb;
+    int          resp;
+    int          bkey;
+    int          part;
+    int          region;
+    longint      seq;
+    bit          merged;
+    logic [HostDataW-1:0] old;
+    longint      t_nack;
+    bit          done;
+  } wobj_t;
+
+  typedef struct {
+    int          id;
+    int          resp;
+    int          nlines;
+    int          ndone;
+    bit          slverr;
+    bit          decerr;
+  } wburst_t;
+
+  typedef struct {
+    svr_lop_t    op;
+    svr_wdata_t  wd;
+    longint      hl;
+    longint      t_eff;
+    longint      t_done;
+    int          st;
+    int          resp;
+    logic [HostDataW-1:0] rdata;
+    bit          credit_ldec;
+  } beop_t;
+
+  typedef struct {
+    longint      t;
+    int          part;
+  } credit_t;
+
+  int      cnt_err_bursts = 0;
+  ax_t     ar_q[$];
+  ax_t     aw_q[$];
+  wbeat_t  w_q[$];
+  xline_t  xr_q[$];
+  xline_t  xw_q[$];
+  robj_t   ro[int];
+  wobj_t   wo[int];
+  wburst_t wb[int];
+  int      rq[256][$];
+  int      bq[256][$];
+  int      rd_trk[NumRdTrk];
+  int      wr_trk[NumWrTrk];
+  beop_t   be_q[$];
+  credit_t cr_q[$];
+  logic [HostDataW-1:0] img[longint];
+  logic [HostDataW-1:0] mem[longint];
+  bit      img_unknown[longint];
+  longint  last_full_seq[longint];
+
+  int      next_key = 1;
+  longint  order_seq = 0;
+  longint  last_progress = 0;
+  int      credit_held[NumPart];
+  int      credit_total = 0;
+  int      rd_held[NumPart];
+  int      wr_held[NumPart];
+  int      rd_held_max[NumPart];
+  int      wr_held_max[NumPart];
+  int      cnt_rd_lines = 0;
+  int      cnt_wr_lines = 0;
+  int      cnt_rd_err_lines = 0;
+  int      cnt_wr_err_lines = 0;
+  int      cnt_disp_rd = 0;
+  int      cnt_disp_wr = 0;
+  int      cnt_r = 0;
+  int      cnt_b = 0;
+  int      cnt_ar = 0;
+  int      cnt_aw = 0;
+  int      cnt_lcmp = 0;
+  int      cnt_nack = 0;
+  int      cnt_merge = 0;
+  int      cnt_err_log = 0;
+  int      cnt_decerr_disp = 0;
+  int      cnt_decerr_wr = 0;
+  int      cnt_merge_fail = 0;
+  int      cnt_hazard_waits = 0;
+  longint  hold_since[NumRegion];
+  longint  lcmp_present = 0;
+  bit      model_on = 1'b1;
+  bit      wake_force = 1'b0;
+  bit      ar_now = 1'b0;
+  int      redisp_gap[$];
+  int      wake_gap[$];
+  longint  t_wake = -1;
+  bit      wake_seen = 1'b0;
+  bit      allow_toggle = 1'b0;
+  longint  allow_low_since[NumPart];
+  logic [63:0] stall_hist = '0;
+
+  function automatic void fail(string msg);
+    $display("TEST FAILED: %s: %s (cycle %0d)", test_name, msg, cyc);
+    $fatal(1, "%s", msg);
+  endfunction
+
+  function automatic int rnd(int lo, int hi);
+    if (hi <= lo) return lo;
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(int pct);
+    return int'($urandom % 100) < pct;
+  endfunction
+
+  function automatic logic [HostDataW-1:0] rand_line();
+    logic [HostDataW-1:0] v;
+    for (int i = 0; i < HostDataW / 32; i++) v[i*32+:32] = $urandom;
+    return v;
+  endfunction
+
+  function automatic logic [HostDataW-1:0] init_line(longint hl);
+    logic [HostDataW-1:0] v;
+    for (int i = 0; i < 8; i++) v[i*64+:64] = 64'(hl) * 64'h9e37_79b9_7f4a_7c15 + 64'(i);
+    return v;
+  endfunction
+
+  function automatic logic [HostDataW-1:0] img_get(longint hl);
+    if (!img.exists(hl)) img[hl] = init_line(hl);
+    return img[hl];
+  endfunction
+
+  function automatic logic [HostDataW-1:0] mem_get(longint hl);
+    if (!mem.exists(hl)) mem[hl] = init_line(hl);
+    return mem[hl];
+  endfunction
+
+  function automatic logic [HostDataW-1:0] merge_bytes(logic [HostDataW-1:0] old,
+                                                       logic [HostDataW-1:0] nw,
+                                                       logic [HostStrbW-1:0] strb);
+    logic [HostDataW-1:0] v;
+    for (int b = 0; b < HostStrbW; b++) v[b*8+:8] = strb[b] ? nw[b*8+:8] : old[b*8+:8];
+    return v;
+  endfunction
+
+  // ==========================================================================
+  // Reference rules: region lookup and burst split
+  // ==========================================================================
+  function automatic int region_of(longint addr);
+    longint page = addr >> PageOffW;
+    for (int n = 0; n < NumRegion; n++) begin
+      if (cfg_region[n].en && page >= longint'(cfg_region[n].base)
+          && page <= longint'(cfg_region[n].limit)) return n;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit burst_illegal(ax_t a);
+    longint nbytes;
+    longint aligned;
+    if (a.burst == 3 || a.size > 6) return 1'b1;
+    nbytes = longint'(1) << a.size;
+    aligned = a.addr & ~(nbytes - 1);
+    if (a.burst == 2) begin
+      if (!(a.len == 1 || a.len == 3 || a.len == 7 || a.len == 15)) return 1'b1;
+      if (a.addr != aligned) return 1'b1;
+    end
+    if (a.burst == 1 && (aligned % 4096) + (a.len + 1) * nbytes > 4096) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void split(ax_t a, int bkey, output xline_t lines[$]);
+    longint nbytes;
+    longint aligned;
+    longint wrap;
+    longint wbase;
+    longint ak;
+    int resp;
+    int region;
+    lines = {};
+    region = -1;
+    if (burst_illegal(a)) begin
+      resp = RespSlverr;
+    end else begin
+      region = region_of(a.addr);
+      resp = (region < 0) ? RespDecerr : RespOkay;
+    end
+    nbytes = longint'(1) << ((a.size > 6) ? 6 : a.size);
+    aligned = a.addr & ~(nbytes - 1);
+    wrap = nbytes * (a.len + 1);
+    wbase = (a.addr / wrap) * wrap;
+    for (int k = 0; k <= a.len; k++) begin
+      xline_t x;
+      longint lo;
+      longint hi;
+      if (a.burst == 0) ak = a.addr;
+      else if (a.burst == 2 && resp != RespSlverr) ak = wbase + ((a.addr - wbase + k * nbytes) % wrap);
+      else ak = (k == 0) ? a.addr : aligned + k * nbytes;
+      if (resp == RespSlverr) begin
+        // lines of a rejected burst are never dispatched: only count them
+        ak = a.addr;
+      end
+      lo = ak % 64;
+      hi = ((ak & ~(nbytes - 1)) % 64) + nbytes - 1;
+      x.id = a.id;
+      x.line = ak >> 6;
+      x.resp = resp;
+      x.last = (k == a.len);
+      x.part = a.part;
+      x.region = region;
+      x.bkey = bkey;
+      for (int b = 0; b < 64; b++) x.lanes[b] = (b >= lo) && (b <= hi);
+      lines.push_back(x);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Traffic generation helpers
+  // ==========================================================================
+  function automatic void push_read(int id, longint addr, int len, int size, int burst, int part);
+    ax_t a;
+    a.id = id;
+    a.addr = addr;
+    a.len = len;
+    a.size = size;
+    a.burst = burst;
+    a.part = part;
+    ar_q.push_back(a);
+  endfunction
+
+  // p_partial: chance that a beat of a full-width write has a random strobe
+  function automatic void push_write(int id, longint addr, int len, int size, int burst, int part,
+                                     int p_partial);
+    ax_t a;
+    xline_t lines[$];
+    a.id = id;
+    a.addr = addr;
+    a.len = len;
+    a.size = size;
+    a.burst = burst;
+    a.part = part;
+    aw_q.push_back(a);
+    split(a, 0, lines);
+    for (int k = 0; k <= len; k++) begin
+      wbeat_t w;
+      w.data = rand_line();
+      w.strb = lines[k].lanes;
+      if (chance(p_partial)) begin
+        w.strb = w.strb & {$urandom, $urandom};
+      end
+      w.last = (k == len);
+      w_q.push_back(w);
+    end
+  endfunction
+
+  svr_err_t err_q[$];
+
+  function automatic void expect_err(ax_t a, int resp);
+    svr_err_t e;
+    e.code = (resp == RespSlverr) ? ErrBurst : ErrDecerr;
+    e.part = PartW'(a.part);
+    e.region = '0;
+    e.addr = HostAddrW'(a.addr);
+    err_q.push_back(e);
+    cnt_err_bursts++;
+  endfunction
+
+  // ==========================================================================
+  // Per-cycle model
+  // ==========================================================================
+  logic [NumRegion-1:0] hold_prev = '0;
+
+  function automatic void model_reset();
+    ar_q.delete();
+    aw_q.delete();
+    w_q.delete();
+    xr_q.delete();
+    xw_q.delete();
+    ro.delete();
+    wo.delete();
+    wb.delete();
+    for (int i = 0; i < 256; i++) begin
+      rq[i].delete();
+      bq[i].delete();
+    end
+    be_q.delete();
+    cr_q.delete();
+    err_q.delete();
+    img.delete();
+    img_unknown.delete();
+    foreach (mem[k]) img[k] = mem[k];
+    for (int p = 0; p < NumPart; p++) begin
+      credit_held[p] = 0;
+      rd_held[p] = 0;
+      wr_held[p] = 0;
+    end
+    credit_total = 0;
+    cnt_rd_lines = 0;
+    cnt_wr_lines = 0;
+    cnt_rd_err_lines = 0;
+    cnt_wr_err_lines = 0;
+    cnt_disp_rd = 0;
+    cnt_disp_wr = 0;
+    cnt_decerr_disp = 0;
+    cnt_decerr_wr = 0;
+    cnt_merge_fail = 0;
+  endfunction
+
+  function automatic bit outstanding();
+    int n;
+    n = ar_q.size() + aw_q.size() + w_q.size() + xr_q.size() + xw_q.size() + be_q.size()
+      + cr_q.size() + err_q.size();
+    for (int i = 0; i < 256; i++) n += rq[i].size() + bq[i].size();
+    return n != 0;
+  endfunction
+
+  // Read ordering: a read line is ordered when it takes its tracker, before
+  // any write line ordered in the same cycle.
+  function automatic void on_read_alloc();
+    xline_t x;
+    robj_t o;
+    int key;
+    int idx;
+    if (xr_q.size() == 0) fail("read tracker taken with no accepted AR line");
+    x = xr_q.pop_front();
+    idx = int'(u_dut.rd_grant_idx);
+    if (u_dut.rd_line_id != HostIdW'(x.id)) fail($sformatf("read line id %0d, expected %0d", u_dut.rd_line_id, x.id));
+    if (x.resp != RespSlverr && u_dut.rd_line_addr != HostLineW'(x.line))
+      fail($sformatf("read line %h, expected %h", u_dut.rd_line_addr, x.line));
+    o.id = x.id;
+    o.line = x.line;
+    o.resp = x.resp;
+    o.last = x.last;
+    o.dc = 1'b0;
+    o.data = (x.resp == RespOkay && !img_unknown.exists(x.line)) ? img_get(x.line) : '0;
+    if (img_unknown.exists(x.line)) o.dc = 1'b1;
+    o.part = x.part;
+    o.region = x.region;
+    o.seq = order_seq++;
+    o.t_nack = -1;
+    o.t_alloc = cyc;
+    o.t_disp = -1;
+    o.t_done = -1;
+    o.done = (x.resp != RespOkay);
+    key = next_key++;
+    ro[key] = o;
+    rq[x.id].push_back(key);
+    rd_trk[idx] = key;
+    if (x.resp == RespOkay) cnt_rd_lines++;
+    else cnt_rd_err_lines++;
+    rd_held[x.part]++;
+    if (rd_held[x.part] > rd_held_max[x.part]) rd_held_max[x.part] = rd_held[x.part];
+    if (rd_held[x.part] > int'(cfg_part[x.part].rd_max))
+      fail($sformatf("partition %0d holds %0d read trackers over max %0d", x.part, rd_held[x.part], cfg_part[x.part].rd_max));
+  endfunction
+
+  function automatic void on_write_beat();
+    xline_t x;
+    wobj_t o;
+    int key;
+    int idx;
+    if (xw_q.size() == 0) fail("W beat accepted with no accepted AW line");
+    x = xw_q.pop_front();
+    idx = int'(u_dut.wr_grant_idx);
+    o.line = x.line;
+    o.data = wdata;
+    o.strb = wstrb & x.lanes;
+    o.resp = x.resp;
+    o.bkey = x.bkey;
+    o.part = x.part;
+    o.region = x.region;
+    o.seq = order_seq++;
+    o.merged = 1'b0;
+    o.old = '0;
+    o.t_nack = -1;
+    o.done = (x.resp != RespOkay);
+    key = next_key++;
+    wo[key] = o;
+    wr_trk[idx] = key;
+    if (wlast != x.last) fail("WLAST does not match the burst length");
+    if (x.resp == RespOkay) begin
+      cnt_wr_lines++;
+      img[x.line] = merge_bytes(img_get(x.line), o.data, o.strb);
+      if (&o.strb) begin
+        img_unknown.delete(x.line);
+        last_full_seq[x.line] = o.seq;
+      end
+    end else begin
+      cnt_wr_err_lines++;
+      wb[x.bkey].ndone++;
+    end
+    wr_held[x.part]++;
+    if (wr_held[x.part] > wr_held_max[x.part]) wr_held_max[x.part] = wr_held[x.part];
+    if (wr_held[x.part] > int'(cfg_part[x.part].wr_max))
+      fail($sformatf("partition %0d holds %0d write trackers over max", x.part, wr_held[x.part]));
+  endfunction
+
+  // A merge that failed leaves the line with its old value: reads ordered
+  // after the write no longer have a known value.
+  function automatic void write_failed(int wkey);
+    wobj_t w = wo[wkey];
+    foreach (ro[k]) begin
+      if (ro[k].line == w.line && ro[k].seq > w.seq && !ro[k].done) ro[k].dc = 1'b1;
+    end
+    if (!last_full_seq.exists(w.line) || last_full_seq[w.line] < w.seq) img_unknown[w.line] = 1'b1;
+  endfunction
+
+  function automatic void check_dispatch(svr_lop_t op, svr_wdata_t wd, output longint hl);
+    int r;
+    longint page;
+    longint pidx;
+    svr_region_t e;
+    int part;
+    int region;
+    longint line;
+    r = int'(op.region);
+    e = cfg_region[r];
+    if (op.op == LopRead) begin
+      robj_t o = ro[rd_trk[op.trk]];
+      line = o.line;
+      part = o.part;
+      region = o.region;
+      if (o.resp != RespOkay) fail("error read line dispatched");
+      if (o.t_disp < 0) ro[rd_trk[op.trk]].t_disp = cyc;
+    end else begin
+      wobj_t o = wo[wr_trk[WrTrkW'(op.trk)]];
+      line = o.line;
+      part = o.part;
+      region = o.region;
+      if (o.resp != RespOkay) fail("error write line dispatched");
+      if (op.op == LopMerge) begin
+        if (!(o.strb != '1 && e.mode != ModeBypass && !o.merged)) fail("unexpected merge");
+      end else if (op.op == LopWrite) begin
+        if (o.strb != '1 && e.mode != ModeBypass && !o.merged) fail("partial write dispatched without merge");
+        if (o.merged) begin
+          if (wd.strb != '1 || op.partial) fail("merged write without full strobes");
+          if (wd.data != merge_bytes(o.old, o.data, o.strb)) fail("merged write data wrong");
+        end else begin
+          if (wd.strb != o.strb) fail("write strobes wrong");
+          if (op.partial != (o.strb != '1)) fail("partial flag wrong");
+          for (int b = 0; b < 64; b++)
+            if (o.strb[b] && wd.data[b*8+:8] != o.data[b*8+:8]) fail("write data wrong");
+        end
+      end else begin
+        fail($sformatf("unexpected operation %0d", op.op));
+      end
+    end
+    if (r != region) fail($sformatf("region %0d, expected %0d", r, region));
+    if (int'(op.part) != part) fail("partition wrong");
+    if (op.prio != qos_prio[part]) fail("priority wrong");
+    page = line >> 6;
+    pidx = page - longint'(e.base);
+    if (op.mode != e.mode) fail("mode wrong");
+    if (longint'(op.page) != (pidx & ((longint'(1) << PageIdxW) - 1))) fail("page index wrong");
+    if (longint'(op.line) != (line & 63)) fail("line index wrong");
+    if (longint'(op.mem_line) != (((longint'(e.frame_base) << 6) + (pidx << 6) + (line & 63)) & ((longint'(1) << MemLineW) - 1)))
+      fail("mem_line wrong");
+    if (longint'(op.desc_line) != (((longint'(e.desc_base) << 6) + pidx) & ((longint'(1) << MemLineW) - 1)))
+      fail("desc_line wrong");
+    if (!e.en || page < longint'(e.base) || page > longint'(e.limit)) fail("dispatched outside its region");
+    if (hold_since[r] >= 0 && hold_since[r] + 4 <= lcmp_present) fail("dispatch from a held region");
+    // the grant is taken a few cycles before the operation shows, and
+    // cycles stalled by svr_lcmp lengthen that gap
+    if (allow_low_since[part] >= 0
+        && allow_low_since[part] + 6 + $countones(stall_hist) <= lcmp_present)
+      fail("dispatch for a partition the regulator holds off");
+    hl = ((longint'(e.base) + longint'(op.page)) << 6) | longint'(op.line);
+  endfunction
+
+  // ==========================================================================
+  // Tick
+  // ==========================================================================
+  logic               n_nack_valid;
+  svr_nack_t          n_nack;
+  logic               n_rd_valid;
+  svr_hrd_t           n_rd;
+  logic               n_wr_valid;
+  svr_hwr_t           n_wr;
+  bit                 lcmp_valid_prev = 1'b0;
+  bit                 lcmp_fire_prev = 1'b0;
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (!rst_n || !model_on) begin
+      // every valid and ready output stays low in reset
+      if (!rst_n && (awready || arready || wready || rvalid || bvalid || lcmp_valid || disp_valid
+                     || err_valid || fence_done))
+        fail("valid or ready output high during reset");
+      awvalid <= 1'b0;
+      wvalid <= 1'b0;
+      if (ar_now && ar_q.size() > 0) begin
+        // present an AR in the first cycle after reset
+        arvalid <= 1'b1;
+        arid <= HostIdW'(ar_q[0].id);
+        araddr <= HostAddrW'(ar_q[0].addr);
+        arlen <= 8'(ar_q[0].len);
+        arsize <= 3'(ar_q[0].size);
+        arburst <= 2'(ar_q[0].burst);
+        aruser <= HostUserW'(ar_q[0].part);
+      end else begin
+        arvalid <= 1'b0;
+      end
+      nack_valid <= 1'b0;
+      ldec_rd_valid <= 1'b0;
+      ldec_wr_valid <= 1'b0;
+      wcredit_valid <= 1'b0;
+      wake <= 1'b0;
+    end else begin
+      model_tick();
+    end
+  end
+
+  task automatic model_tick();
+    longint hl;
+    int found;
+
+    // ordering: reads first, then writes
+    if (u_dut.rd_alloc) on_read_alloc();
+    if (wvalid && wready) begin
+      on_write_beat();
+      void'(w_q.pop_front());
+    end
+
+    // tracker releases seen on the DUT ports' own accounting
+    if (u_dut.rob_free_valid) rd_held[ro[rd_trk[u_dut.rob_free_idx]].part]--;
+    for (int f = 0; f < 2; f++) begin
+      if (u_dut.wbuf_free_valid[f]) wr_held[wo[wr_trk[u_dut.wbuf_free_idx[f]]].part]--;
+    end
+
+    // address handshakes
+    if (arvalid && arready) begin
+      xline_t lines[$];
+      ax_t a = ar_q.pop_front();
+      split(a, 0, lines);
+      if (lines[0].resp != RespOkay) expect_err(a, lines[0].resp);
+      foreach (lines[i]) xr_q.push_back(lines[i]);
+      cnt_ar++;
+      last_progress = cyc;
+    end
+    if (awvalid && awready) begin
+      xline_t lines[$];
+      ax_t a = aw_q.pop_front();
+      wburst_t b;
+      int key = next_key++;
+      split(a, key, lines);
+      if (lines[0].resp != RespOkay) expect_err(a, lines[0].resp);
+      b.id = a.id;
+      b.resp = lines[0].resp;
+      b.nlines = a.len + 1;
+      b.ndone = 0;
+      b.slverr = 1'b0;
+      b.decerr = 1'b0;
+      wb[key] = b;
+      bq[a.id].push_back(key);
+      foreach (lines[i]) xw_q.push_back(lines[i]);
+      cnt_aw++;
+      last_progress = cyc;
+    end
+
+    // R
+    if (rvalid && rready) begin
+      int key;
+      robj_t o;
+      if (rq[rid].size() == 0) fail($sformatf("R for ID %0d with nothing expected", rid));
+      key = rq[rid].pop_front();
+      o = ro[key];
+      if (!o.done) fail($sformatf("R before its line completed (ID %0d line %h)", rid, o.line));
+      if (int'(rresp) != o.resp) fail($sformatf("RRESP %0d, expected %0d (ID %0d line %h)", rresp, o.resp, rid, o.line));
+      if (rlast != o.last) fail("RLAST wrong");
+      if (o.resp == RespOkay && !o.dc && rdata != o.data)
+        fail($sformatf("read data mismatch ID %0d line %h", rid, o.line));
+      ro.delete(key);
+      cnt_r++;
+      last_progress = cyc;
+    end
+
+    // B
+    if (bvalid && bready) begin
+      int key;
+      wburst_t b;
+      int exp;
+      if (bq[bid].size() == 0) fail($sformatf("B for ID %0d with nothing expected", bid));
+      key = bq[bid].pop_front();
+      b = wb[key];
+      if (b.ndone != b.nlines) fail($sformatf("B before all lines completed (%0d of %0d)", b.ndone, b.nlines));
+      exp = (b.resp != RespOkay) ? b.resp : b.decerr ? RespDecerr : (b.slverr ? RespSlverr : RespOkay);
+      if (int'(bresp) != exp) fail($sformatf("BRESP %0d, expected %0d", bresp, exp));
+      wb.delete(key);
+      cnt_b++;
+      last_progress = cyc;
+    end
+
+    // error log: one report per rejected burst, in any channel order
+    if (err_valid) begin
+      int hit = -1;
+      svr_err_e code = err.code;
+      foreach (err_q[i]) begin
+        if (hit < 0 && err_q[i].code == code && err_q[i].part == err.part && err_q[i].addr == err.addr) hit = i;
+      end
+      if (hit < 0) fail($sformatf("unexpected error report code %0d addr %h", err.code, err.addr));
+      err_q.delete(hit);
+      cnt_err_log++;
+    end
+
+    // dispatch pulses
+    if (disp_valid) begin
+      if (disp_op == LopRead) cnt_disp_rd++;
+      else if (disp_op == LopWrite) cnt_disp_wr++;
+      else fail("dispatch pulse for a merge");
+    end
+
+    // hold tracking
+    for (int n = 0; n < NumRegion; n++) begin
+      if (cfg_hold[n] && !hold_prev[n]) hold_since[n] = cyc;
+      if (!cfg_hold[n]) hold_since[n] = -1;
+    end
+    hold_prev = cfg_hold;
+
+    // back end: accept
+    if (lcmp_valid && (!lcmp_valid_prev || lcmp_fire_prev)) lcmp_present = cyc;
+    stall_hist = {stall_hist[62:0], lcmp_valid && !lcmp_ready};
+    lcmp_valid_prev = lcmp_valid;
+    lcmp_fire_prev = lcmp_valid && lcmp_ready;
+    if (lcmp_valid && lcmp_ready) begin
+      beop_t b;
+      check_dispatch(lcmp_op, lcmp_wdata, hl);
+      b.op = lcmp_op;
+      b.wd = lcmp_wdata;
+      b.hl = hl;
+      b.t_eff = cyc + rnd(lat_min, lat_max);
+      b.t_done = 0;
+      b.st = 0;
+      b.resp = RespOkay;
+      b.rdata = '0;
+      b.credit_ldec = chance(p_credit_ldec);
+      if (lcmp_op.op == LopWrite) begin
+        credit_held[lcmp_op.part]++;
+        credit_total++;
+        if (credit_held[lcmp_op.part] > int'(cfg_part[lcmp_op.part].wq_max)) fail("partition write credits over wq_max");
+        if (credit_total > WrqHostMax) fail("host write credits over 56");
+      end
+      if (lcmp_op.op == LopMerge) cnt_merge++;
+      be_q.push_back(b);
+      cnt_lcmp++;
+      last_progress = cyc;
+    end
+
+    // back end: effects, NACKs, completions
+    n_nack_valid = 1'b0;
+    n_nack = '0;
+    n_rd_valid = 1'b0;
+    n_rd = '0;
+    n_wr_valid = 1'b0;
+    n_wr = '0;
+    for (int i = 0; i < be_q.size(); i++) begin
+      if (be_q[i].st == 0 && be_q[i].t_eff <= cyc) begin
+        bit first_try;
+        if (be_q[i].op.op == LopRead) first_try = ro[rd_trk[be_q[i].op.trk]].t_nack == -1;
+        else first_try = wo[wr_trk[WrTrkW'(be_q[i].op.trk)]].t_nack == -1;
+        if (chance(p_nack) && (!nack_first_only || first_try)) begin
+          if (!n_nack_valid) begin
+            n_nack_valid = 1'b1;
+            n_nack.op = be_q[i].op.op;
+            n_nack.trk = be_q[i].op.trk;
+            n_nack.part = be_q[i].op.part;
+            if (be_q[i].op.op == LopRead) ro[rd_trk[be_q[i].op.trk]].t_nack = cyc;
+            else wo[wr_trk[WrTrkW'(be_q[i].op.trk)]].t_nack = cyc;
+            if (be_q[i].op.op == LopWrite) begin
+              credit_held[be_q[i].op.part]--;
+              credit_total--;
+            end
+            cnt_nack++;
+            be_q.delete(i);
+            i--;
+          end
+          continue;
+        end
+        be_q[i].st = 1;
+        be_q[i].t_done = cyc + rnd(0, done_max);
+        if (be_q[i].op.op == LopRead || be_q[i].op.op == LopMerge) begin
+          be_q[i].rdata = mem_get(be_q[i].hl);
+          if (be_q[i].op.op == LopRead && chance(p_rderr)) be_q[i].resp = RespSlverr;
+          if (be_q[i].op.op == LopMerge && chance(p_mergeerr)) be_q[i].resp = RespSlverr;
+        end else begin
+          mem[be_q[i].hl] = merge_bytes(mem_get(be_q[i].hl), be_q[i].wd.data, be_q[i].wd.strb);
+          if (chance(p_wrerr)) be_q[i].resp = RespSlverr;
+        end
+      end
+    end
+    for (int i = 0; i < be_q.size(); i++) begin
+      if (be_q[i].st == 1 && be_q[i].t_done <= cyc) begin
+        if (be_q[i].op.op == LopWrite) begin
+          int wkey;
+          if (n_wr_valid) continue;
+          wkey = wr_trk[WrTrkW'(be_q[i].op.trk)];
+          n_wr_valid = 1'b1;
+          n_wr.trk = WrTrkW'(be_q[i].op.trk);
+          n_wr.resp = svr_resp_e'(be_q[i].resp);
+          n_wr.part = be_q[i].op.part;
+          n_wr.credit = be_q[i].credit_ldec;
+          if (be_q[i].credit_ldec) begin
+            credit_held[be_q[i].op.part]--;
+            credit_total--;
+          end else begin
+            credit_t c;
+            c.t = cyc + rnd(0, 20);
+            c.part = be_q[i].op.part;
+            cr_q.push_back(c);
+          end
+          wb[wo[wkey].bkey].ndone++;
+          wo[wkey].done = 1'b1;
+          if (be_q[i].resp != RespOkay) wb[wo[wkey].bkey].slverr = 1'b1;
+        end else begin
+          if (n_rd_valid) continue;
+          n_rd_valid = 1'b1;
+          n_rd.merge = be_q[i].op.op == LopMerge;
+          n_rd.trk = be_q[i].op.trk;
+          n_rd.resp = svr_resp_e'(be_q[i].resp);
+          n_rd.data = be_q[i].rdata;
+          if (be_q[i].op.op == LopRead) begin
+            int rkey = rd_trk[be_q[i].op.trk];
+            ro[rkey].done = 1'b1;
+            ro[rkey].t_done = cyc;
+            if (be_q[i].resp != RespOkay) ro[rkey].resp = be_q[i].resp;
+          end else begin
+            int wkey = wr_trk[WrTrkW'(be_q[i].op.trk)];
+            if (be_q[i].resp == RespOkay) begin
+              wo[wkey].merged = 1'b1;
+              wo[wkey].old = be_q[i].rdata;
+            end else begin
+              wb[wo[wkey].bkey].ndone++;
+              wb[wo[wkey].bkey].slverr = 1'b1;
+              wo[wkey].done = 1'b1;
+              write_failed(wkey);
+            end
+          end
+        end
+        be_q.delete(i);
+        i--;
+      end
+    end
+
+    // credits returned by the scheduler
+    wcredit_valid <= 1'b0;
+    for (int i = 0; i < cr_q.size(); i++) begin
+      if (cr_q[i].t <= cyc) begin
+        wcredit_valid <= 1'b1;
+        wcredit_part <= PartW'(cr_q[i].part);
+        credit_held[cr_q[i].part]--;
+        credit_total--;
+        cr_q.delete(i);
+        break;
+      end
+    end
+
+    nack_valid <= n_nack_valid;
+    nack <= n_nack;
+    ldec_rd_valid <= n_rd_valid;
+    ldec_rd <= n_rd;
+    ldec_wr_valid <= n_wr_valid;
+    ldec_wr <= n_wr;
+    wake <= chance(p_wake) || wake_force;
+    if (wake_force) begin
+      t_wake = cyc;
+      wake_seen = 1'b0;
+    end
+    wake_force = 1'b0;
+
+    // regulator grants: a partition is held off for stretches of cycles
+    for (int p = 0; p < NumPart; p++) begin
+      if (!qos_allow[p] && allow_low_since[p] < 0) allow_low_since[p] = cyc;
+      if (qos_allow[p]) allow_low_since[p] = -1;
+    end
+    if (allow_toggle && chance(5)) begin
+      int p = rnd(0, NumPart - 1);
+      qos_allow[p] <= !qos_allow[p];
+    end
+    if (!allow_toggle) qos_allow <= '1;
+
+    // host drivers
+    if (!(arvalid && !arready)) begin
+      if (ar_q.size() > 0 && chance(p_ar)) begin
+        arvalid <= 1'b1;
+        arid <= HostIdW'(ar_q[0].id);
+        araddr <= HostAddrW'(ar_q[0].addr);
+        arlen <= 8'(ar_q[0].len);
+        arsize <= 3'(ar_q[0].size);
+        arburst <= 2'(ar_q[0].burst);
+        aruser <= HostUserW'(ar_q[0].part);
+      end else begin
+        arvalid <= 1'b0;
+      end
+    end
+    if (!(awvalid && !awready)) begin
+      if (aw_q.size() > 0 && chance(p_aw)) begin
+        awvalid <= 1'b1;
+        awid <= HostIdW'(aw_q[0].id);
+        awaddr <= HostAddrW'(aw_q[0].addr);
+        awlen <= 8'(aw_q[0].len);
+        awsize <= 3'(aw_q[0].size);
+        awburst <= 2'(aw_q[0].burst);
+        awuser <= HostUserW'(aw_q[0].part);
+      end else begin
+        awvalid <= 1'b0;
+      end
+    end
+    if (!(wvalid && !wready)) begin
+      if (w_q.size() > 0 && chance(p_w)) begin
+        wvalid <= 1'b1;
+        wdata <= w_q[0].data;
+        wstrb <= w_q[0].strb;
+        wlast <= w_q[0].last;
+      end else begin
+        wvalid <= 1'b0;
+      end
+    end
+    rready <= chance(p_rready);
+    bready <= chance(p_bready);
+    lcmp_ready <= chance(p_lcmp_ready);
+
+    // watchdog
+    if (outstanding() && cyc - last_progress > watchdog_limit) fail("no progress (watchdog)");
+  endtask

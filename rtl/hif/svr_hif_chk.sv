@@ -1,0 +1,339 @@
+// ============================================================================
+// svr_hif_chk.sv : host port handshake and hazard-order checks
+// ============================================================================
+
+/* verilator lint_off SYNCASYNCNET */  // assertions sample the reset
+module svr_hif_chk
+  import svr_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // host channels
+    input logic                 s_arready_o,
+    input logic                 s_awready_o,
+    input logic                 s_wready_o,
+    input logic                 s_rvalid_o,
+    input logic                 s_rready_i,
+    input logic [  HostIdW-1:0] s_rid_o,
+    input logic [HostDataW-1:0] s_rdata_o,
+    input logic [          1:0] s_rresp_o,
+    input logic                 s_rlast_o,
+    input logic                 s_bvalid_o,
+    input logic                 s_bready_i,
+    input logic [  HostIdW-1:0] s_bid_o,
+    input logic [          1:0] s_bresp_o,
+    input logic                 hif_disp_valid_o,
+    input logic                 hif_csr_err_valid_o,
+    input logic                 fence_done_o,
+
+    // line operations
+    input logic       hif_lcmp_valid_o,
+    input logic       hif_lcmp_ready_i,
+    input svr_lop_t   hif_lcmp_op_o,
+    input svr_wdata_t hif_lcmp_wdata_o,
+
+    // ordering and completion events
+    input logic                      rd_alloc,
+    input logic      [   RdTrkW-1:0] rd_grant_idx,
+    input logic      [HostLineW-1:0] rd_line_addr,
+    input svr_resp_e                 rd_line_resp,
+    input logic                      wr_alloc,
+    input logic      [   WrTrkW-1:0] wr_grant_idx,
+    input logic      [HostLineW-1:0] wr_line_addr,
+    input svr_resp_e                 wr_line_resp,
+    input logic      [ NumRdTrk-1:0] rd_done,
+    input logic      [ NumWrTrk-1:0] wr_done,
+
+    // hazard table internals
+    input logic                            rd_ret_valid,
+    input logic [  RdTrkW-1:0]             rd_ret_idx,
+    input logic                            wr_ret_valid,
+    input logic [  WrTrkW-1:0]             wr_ret_idx,
+    input logic [NumRdTrk-1:0]             haz_rd_prev_valid,
+    input logic [NumWrTrk-1:0]             haz_wr_prev_valid,
+    input logic [NumRdTrk-1:0][  RdTrkW:0] haz_rd_prev,
+    input logic [NumWrTrk-1:0][  RdTrkW:0] haz_wr_prev,
+    input logic [NumRdTrk-1:0]             haz_rd_pw_valid,
+    input logic [NumRdTrk-1:0][WrTrkW-1:0] haz_rd_pw,
+    input logic [NumRdTrk-1:0]             haz_rd_hv,
+    input logic [NumWrTrk-1:0]             haz_wr_hv,
+    input logic                            haz_rd_ret_valid_q,
+    input logic [    RdTrkW:0]             haz_rd_ret_ptr_q,
+    input logic                            haz_wr_ret_valid_q,
+    input logic [    RdTrkW:0]             haz_wr_ret_ptr_q,
+    input logic [         6:0]             credit_total
+);
+
+  localparam int unsigned SeqW = 32;
+
+  // ==========================================================================
+  // Ghost of every ordered, incomplete line
+  // ==========================================================================
+  // Built from ordering and completion events only. Reads ordered in a cycle
+  // are older than writes ordered in the same cycle.
+  logic [SeqW-1:0] seq_q;
+  logic [NumRdTrk-1:0] g_rd_open_q;
+  logic [NumWrTrk-1:0] g_wr_open_q;
+  logic [NumRdTrk-1:0][HostLineW-1:0] g_rd_line_q;
+  logic [NumWrTrk-1:0][HostLineW-1:0] g_wr_line_q;
+  logic [NumRdTrk-1:0][SeqW-1:0] g_rd_seq_q;
+  logic [NumWrTrk-1:0][SeqW-1:0] g_wr_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_q       <= '0;
+      g_rd_open_q <= '0;
+      g_wr_open_q <= '0;
+    end else begin
+      seq_q       <= seq_q + SeqW'(2'd2);
+      g_rd_open_q <= g_rd_open_q & ~rd_done;
+      g_wr_open_q <= g_wr_open_q & ~wr_done;
+      if (rd_alloc) begin
+        g_rd_open_q[rd_grant_idx] <= rd_line_resp == RespOkay;
+      end
+      if (wr_alloc) begin
+        g_wr_open_q[wr_grant_idx] <= wr_line_resp == RespOkay;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_alloc) begin
+      g_rd_line_q[rd_grant_idx] <= rd_line_addr;
+      g_rd_seq_q[rd_grant_idx]  <= seq_q;
+    end
+    if (wr_alloc) begin
+      g_wr_line_q[wr_grant_idx] <= wr_line_addr;
+      g_wr_seq_q[wr_grant_idx]  <= seq_q + 1'b1;
+    end
+  end
+
+  // operation leaving for svr_lcmp
+  logic fire;
+  logic fire_wr;
+  logic [HostLineW-1:0] fire_line;
+  logic [SeqW-1:0] fire_seq;
+  logic fire_open;
+
+  assign fire = rst_ni && hif_lcmp_valid_o && hif_lcmp_ready_i;
+  assign fire_wr = hif_lcmp_op_o.op != LopRead;
+  assign fire_line = fire_wr ? g_wr_line_q[WrTrkW'(hif_lcmp_op_o.trk)]
+                             : g_rd_line_q[hif_lcmp_op_o.trk];
+  assign fire_seq = fire_wr ? g_wr_seq_q[WrTrkW'(hif_lcmp_op_o.trk)]
+                            : g_rd_seq_q[hif_lcmp_op_o.trk];
+  assign fire_open = fire_wr ? g_wr_open_q[WrTrkW'(hif_lcmp_op_o.trk)]
+                             : g_rd_open_q[hif_lcmp_op_o.trk];
+
+  // previous-cycle copies for the stability rules
+  logic lcmp_wait_q;
+  logic r_wait_q;
+  logic b_wait_q;
+  svr_lop_t lcmp_op_q;
+  svr_wdata_t lcmp_wdata_q;
+  logic [HostIdW-1:0] rid_q;
+  logic [HostDataW-1:0] rdata_q;
+  logic [1:0] rresp_q;
+  logic rlast_q;
+  logic [HostIdW-1:0] bid_q;
+  logic [1:0] bresp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lcmp_wait_q <= 1'b0;
+      r_wait_q    <= 1'b0;
+      b_wait_q    <= 1'b0;
+    end else begin
+      lcmp_wait_q <= hif_lcmp_valid_o && !hif_lcmp_ready_i;
+      r_wait_q    <= s_rvalid_o && !s_rready_i;
+      b_wait_q    <= s_bvalid_o && !s_bready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lcmp_op_q    <= hif_lcmp_op_o;
+    lcmp_wdata_q <= hif_lcmp_wdata_o;
+    rid_q        <= s_rid_o;
+    rdata_q      <= s_rdata_o;
+    rresp_q      <= s_rresp_o;
+    rlast_q      <= s_rlast_o;
+    bid_q        <= s_bid_o;
+    bresp_q      <= s_bresp_o;
+  end
+
+  // ==========================================================================
+  // Proof form: one clocked expression each
+  // ==========================================================================
+  // A write leaves only after every older read of its line has completed
+  for (genvar i = 0; i < NumRdTrk; i++) begin : g_rd_order
+    a_write_waits_read :
+    assert property (@(posedge clk_i) !(fire && fire_wr && g_rd_open_q[i]
+        && g_rd_line_q[i] == fire_line && g_rd_seq_q[i] < fire_seq));
+  end
+
+  // Any operation leaves only after every older write of its line has completed
+  for (genvar i = 0; i < NumWrTrk; i++) begin : g_wr_order
+    a_op_waits_write :
+    assert property (@(posedge clk_i) !(fire && g_wr_open_q[i]
+        && g_wr_line_q[i] == fire_line && g_wr_seq_q[i] < fire_seq));
+  end
+
+  // Hazard pointers always name an older operation, so a pointer never
+  // outlives the tracker it names
+  // A pointer to a retired operation lives at most one cycle, while the
+  // repeated retire broadcast is pending
+  function automatic logic ptr_live(logic [RdTrkW:0] ptr);
+    return (ptr[RdTrkW] ? haz_wr_hv[WrTrkW'(ptr)] : haz_rd_hv[RdTrkW'(ptr)])
+        || (haz_rd_ret_valid_q && ptr == haz_rd_ret_ptr_q)
+        || (haz_wr_ret_valid_q && ptr == haz_wr_ret_ptr_q);
+  endfunction
+
+  for (genvar i = 0; i < NumRdTrk; i++) begin : g_rd_live
+    a_rd_prev_live :
+    assert property (@(posedge clk_i) !rst_ni || !haz_rd_prev_valid[i] || ptr_live(haz_rd_prev[i]));
+    a_rd_pw_live :
+    assert property (@(posedge clk_i) !rst_ni || !haz_rd_pw_valid[i] || ptr_live(
+        {1'b1, RdTrkW'(haz_rd_pw[i])}
+    ));
+  end
+
+  for (genvar i = 0; i < NumWrTrk; i++) begin : g_wr_live
+    a_wr_prev_live :
+    assert property (@(posedge clk_i) !rst_ni || !haz_wr_prev_valid[i] || ptr_live(haz_wr_prev[i]));
+  end
+
+  for (genvar i = 0; i < NumRdTrk; i++) begin : g_rd_ptr
+    a_rd_prev_older :
+    assert property (@(posedge clk_i) !rst_ni || !haz_rd_prev_valid[i]
+        || (haz_rd_prev[i][RdTrkW] ? g_wr_seq_q[WrTrkW'(haz_rd_prev[i])]
+                                   : g_rd_seq_q[RdTrkW'(haz_rd_prev[i])]) < g_rd_seq_q[i]);
+    a_rd_pw_older :
+    assert property (@(posedge clk_i) !rst_ni || !haz_rd_pw_valid[i]
+        || g_wr_seq_q[haz_rd_pw[i]] < g_rd_seq_q[i]);
+  end
+
+  for (genvar i = 0; i < NumWrTrk; i++) begin : g_wr_ptr
+    a_wr_prev_older :
+    assert property (@(posedge clk_i) !rst_ni || !haz_wr_prev_valid[i]
+        || (haz_wr_prev[i][RdTrkW] ? g_wr_seq_q[WrTrkW'(haz_wr_prev[i])]
+                                   : g_rd_seq_q[RdTrkW'(haz_wr_prev[i])]) < g_wr_seq_q[i]);
+  end
+
+  a_fire_is_open :
+  assert property (@(posedge clk_i) !fire || fire_open);
+
+  a_rd_retire_in_order :
+  assert property (@(posedge clk_i) !rst_ni || !rd_ret_valid || !haz_rd_prev_valid[rd_ret_idx]);
+
+  a_wr_retire_in_order :
+  assert property (@(posedge clk_i) !rst_ni || !wr_ret_valid || !haz_wr_prev_valid[wr_ret_idx]);
+
+  a_credit_total :
+  assert property (@(posedge clk_i) !rst_ni || credit_total <= 7'(WrqHostMax));
+
+  a_lcmp_stable :
+  assert property (@(posedge clk_i) !rst_ni || !lcmp_wait_q
+      || (hif_lcmp_valid_o && hif_lcmp_op_o == lcmp_op_q && hif_lcmp_wdata_o == lcmp_wdata_q));
+
+  a_r_stable :
+  assert property (@(posedge clk_i) !rst_ni || !r_wait_q || (s_rvalid_o && s_rid_o == rid_q
+      && s_rdata_o == rdata_q && s_rresp_o == rresp_q && s_rlast_o == rlast_q));
+
+  a_b_stable :
+  assert property (@(posedge clk_i) !rst_ni || !b_wait_q
+      || (s_bvalid_o && s_bid_o == bid_q && s_bresp_o == bresp_q));
+
+  a_reset_quiet :
+  assert property (@(posedge clk_i) rst_ni || !(s_arready_o || s_awready_o || s_wready_o
+      || s_rvalid_o || s_bvalid_o || hif_lcmp_valid_o || hif_disp_valid_o
+      || hif_csr_err_valid_o || fence_done_o));
+
+`ifndef SVR_FORMAL
+  // ==========================================================================
+  // Simulation form: the same rules as implications
+  // ==========================================================================
+  for (genvar i = 0; i < NumRdTrk; i++) begin : g_rd_order_sva
+    a_write_after_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fire && fire_wr && g_rd_open_q[i] && g_rd_line_q[i] == fire_line
+        |-> g_rd_seq_q[i] > fire_seq);
+  end
+
+  for (genvar i = 0; i < NumWrTrk; i++) begin : g_wr_order_sva
+    a_after_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fire && g_wr_open_q[i] && g_wr_line_q[i] == fire_line |-> g_wr_seq_q[i] >= fire_seq);
+  end
+
+  a_lcmp_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hif_lcmp_valid_o && !hif_lcmp_ready_i |=> hif_lcmp_valid_o && $stable(
+      hif_lcmp_op_o
+  ));
+
+  a_r_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_rvalid_o && !s_rready_i |=> s_rvalid_o && $stable(
+      s_rdata_o
+  ));
+
+  a_b_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_bvalid_o && !s_bready_i |=> s_bvalid_o && $stable(
+      s_bresp_o
+  ));
+`endif
+
+endmodule
+
+bind svr_hif svr_hif_chk u_chk (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .s_arready_o        (s_arready_o),
+    .s_awready_o        (s_awready_o),
+    .s_wready_o         (s_wready_o),
+    .s_rvalid_o         (s_rvalid_o),
+    .s_rready_i         (s_rready_i),
+    .s_rid_o            (s_rid_o),
+    .s_rdata_o          (s_rdata_o),
+    .s_rresp_o          (s_rresp_o),
+    .s_rlast_o          (s_rlast_o),
+    .s_bvalid_o         (s_bvalid_o),
+    .s_bready_i         (s_bready_i),
+    .s_bid_o            (s_bid_o),
+    .s_bresp_o          (s_bresp_o),
+    .hif_disp_valid_o   (hif_disp_valid_o),
+    .hif_csr_err_valid_o(hif_csr_err_valid_o),
+    .fence_done_o       (fence_done_o),
+    .hif_lcmp_valid_o   (hif_lcmp_valid_o),
+    .hif_lcmp_ready_i   (hif_lcmp_ready_i),
+    .hif_lcmp_op_o      (hif_lcmp_op_o),
+    .hif_lcmp_wdata_o   (hif_lcmp_wdata_o),
+    .rd_alloc           (rd_alloc),
+    .rd_grant_idx       (rd_grant_idx),
+    .rd_line_addr       (rd_line_addr),
+    .rd_line_resp       (rd_line_resp),
+    .wr_alloc           (wr_alloc),
+    .wr_grant_idx       (wr_grant_idx),
+    .wr_line_addr       (wr_line_addr),
+    .wr_line_resp       (wr_line_resp),
+    .rd_done            (rd_done),
+    .wr_done            (wr_done),
+    .rd_ret_valid       (rd_ret_valid),
+    .rd_ret_idx         (rd_ret_idx),
+    .wr_ret_valid       (wr_ret_valid),
+    .wr_ret_idx         (wr_ret_idx),
+    .haz_rd_prev_valid  (u_haz.rd_prev_valid_q),
+    .haz_wr_prev_valid  (u_haz.wr_prev_valid_q),
+    .haz_rd_prev        (u_haz.rd_prev_q),
+    .haz_wr_prev        (u_haz.wr_prev_q),
+    .haz_rd_pw_valid    (u_haz.rd_pw_valid_q),
+    .haz_rd_pw          (u_haz.rd_pw_q),
+    .haz_rd_hv          (u_haz.rd_hv_q),
+    .haz_wr_hv          (u_haz.wr_hv_q),
+    .haz_rd_ret_valid_q (u_haz.rd_ret_valid_q),
+    .haz_rd_ret_ptr_q   (u_haz.rd_ret_ptr_q),
+    .haz_wr_ret_valid_q (u_haz.wr_ret_valid_q),
+    .haz_wr_ret_ptr_q   (u_haz.wr_ret_ptr_q),
+    .credit_total       (u_disp.credit_total_q)
+);

@@ -1,0 +1,527 @@
+// ============================================================================
+// svr_hif_disp.sv : dispatcher, translation and write credits
+// ============================================================================
+
+module svr_hif_disp
+  import svr_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // ready lists
+    input  logic [NumPart-1:0]             rd_nonempty_i,
+    input  logic [NumPart-1:0][RdTrkW-1:0] rd_head_i,
+    input  logic [NumPart-1:0]             wr_nonempty_i,
+    input  logic [NumPart-1:0][WrTrkW-1:0] wr_head_i,
+    output logic                           rd_pop_o,
+    output logic                           wr_pop_o,
+    output logic [  PartW-1:0]             pop_part_o,
+
+    // tracker attributes
+    input logic [NumRdTrk-1:0][  RegionW-1:0] rd_region_i,
+    input logic [NumRdTrk-1:0][HostLineW-1:0] rd_line_i,
+    input logic [NumWrTrk-1:0][  RegionW-1:0] wr_region_i,
+    input logic [NumWrTrk-1:0][HostLineW-1:0] wr_line_i,
+    input logic [NumWrTrk-1:0]                wr_partial_i,
+    input logic                               rd_alloc_i,
+    input logic [  RdTrkW-1:0]                rd_alloc_idx_i,
+    input logic                               wr_alloc_i,
+    input logic [  WrTrkW-1:0]                wr_alloc_idx_i,
+    input logic [NumWrTrk-1:0]                wr_merged_set_i,
+
+    // configuration and regulator
+    input  svr_region_t   [NumRegion-1:0] region_i,
+    input  logic          [NumRegion-1:0] hold_i,
+    output logic          [NumRegion-1:0] busy_o,
+    input  svr_part_cfg_t [  NumPart-1:0] part_cfg_i,
+    input  logic          [  NumPart-1:0] allow_i,
+    input  svr_prio_e     [  NumPart-1:0] prio_i,
+
+    // outcomes at the check stage
+    output logic              held_rd_o,
+    output logic              held_wr_o,
+    output logic [RdTrkW-1:0] held_idx_o,
+    output logic              decerr_rd_o,
+    output logic              decerr_wr_o,
+    output logic [RdTrkW-1:0] decerr_idx_o,
+
+    // in-flight tracking
+    input logic [NumRdTrk-1:0] rd_flight_clr_i,
+    input logic [NumWrTrk-1:0] wr_flight_clr_i,
+    input logic                rd_comp_valid_i,
+    input logic [  RdTrkW-1:0] rd_comp_idx_i,
+
+    // write credits
+    input logic             credit_msch_valid_i,
+    input logic [PartW-1:0] credit_msch_part_i,
+    input logic             credit_ldec_valid_i,
+    input logic [PartW-1:0] credit_ldec_part_i,
+    input logic             credit_nack_valid_i,
+    input logic [PartW-1:0] credit_nack_part_i,
+
+    // write buffer and merge buffer reads
+    output logic                 buf_rd_en_o,
+    output logic [   WrTrkW-1:0] buf_rd_addr_o,
+    input  logic [HostDataW-1:0] buf_data_i,
+    input  logic [HostStrbW-1:0] buf_strb_i,
+    input  logic [HostDataW-1:0] merge_data_i,
+
+    // svr_lcmp
+    output logic       lcmp_valid_o,
+    input  logic       lcmp_ready_i,
+    output svr_lop_t   lcmp_op_o,
+    output svr_wdata_t lcmp_wdata_o,
+
+    // dispatch events
+    output logic                 disp_valid_o,
+    output svr_lop_e             disp_op_o,
+    output logic     [PartW-1:0] disp_part_o,
+
+    // read fence
+    input  logic fence_req_i,
+    output logic fence_done_o
+);
+
+  localparam int unsigned CreditW = WrTrkW + 1;
+
+  logic stall;
+  logic out_valid_q;
+
+  assign stall = out_valid_q && !lcmp_ready_i;
+
+  // ==========================================================================
+  // Write credits
+  // ==========================================================================
+  logic [NumPart-1:0][CreditW-1:0] credit_q;
+  logic [CreditW-1:0] credit_total_q;
+  logic [NumPart-1:0] credit_ok;
+  logic d1_valid_q;
+  logic d1_wr_q;
+  logic [PartW-1:0] d1_part_q;
+  logic d2_valid_q;
+  logic d2_wr_q;
+  logic [PartW-1:0] d2_part_q;
+  logic credit_take;
+  logic [PartW-1:0] credit_take_part;
+
+  // Write-class operations still in the fetch and check stages count as
+  // taken, because their credit is only taken at the check stage.
+  always_comb begin
+    logic [CreditW:0] pipe_total;
+    logic [CreditW:0] pipe_part;
+    pipe_total = (CreditW + 1)'(d1_valid_q && d1_wr_q) + (CreditW + 1)'(d2_valid_q && d2_wr_q);
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      pipe_part = (CreditW + 1)'(d1_valid_q && d1_wr_q && d1_part_q == PartW'(p))
+                + (CreditW + 1)'(d2_valid_q && d2_wr_q && d2_part_q == PartW'(p));
+      credit_ok[p] = ((CreditW + 1)'(credit_q[p]) + pipe_part
+                      < (CreditW + 1)'(part_cfg_i[p].wq_max))
+                  && ((CreditW + 1)'(credit_total_q) + pipe_total < (CreditW + 1)'(WrqHostMax));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q       <= '0;
+      credit_total_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumPart; p++) begin
+        credit_q[p] <= credit_q[p]
+                     + CreditW'(credit_take && credit_take_part == PartW'(p))
+                     - CreditW'(credit_msch_valid_i && credit_msch_part_i == PartW'(p))
+                     - CreditW'(credit_ldec_valid_i && credit_ldec_part_i == PartW'(p))
+                     - CreditW'(credit_nack_valid_i && credit_nack_part_i == PartW'(p));
+      end
+      credit_total_q <= credit_total_q + CreditW'(credit_take)
+                      - CreditW'(credit_msch_valid_i) - CreditW'(credit_ldec_valid_i)
+                      - CreditW'(credit_nack_valid_i);
+    end
+  end
+
+  // ==========================================================================
+  // Pop: partition and class
+  // ==========================================================================
+  logic [NumPart-1:0] rd_elig;
+  logic [NumPart-1:0] wr_elig;
+  logic [NumPart-1:0] part_req;
+  logic part_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // the index is used instead
+  logic [NumPart-1:0] part_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PartW-1:0] part_idx;
+  logic pop;
+  logic pop_wr;
+  logic prefer_wr_q;
+
+  assign rd_elig  = allow_i & rd_nonempty_i;
+  assign wr_elig  = allow_i & wr_nonempty_i & credit_ok;
+  assign part_req = rd_elig | wr_elig;
+  assign pop      = part_valid && !stall;
+  assign pop_wr   = wr_elig[part_idx] && (prefer_wr_q || !rd_elig[part_idx]);
+
+  svr_rr_arb #(
+      .N(NumPart)
+  ) u_part_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (part_req),
+      .ack_i      (pop),
+      .gnt_o      (part_gnt),
+      .gnt_idx_o  (part_idx),
+      .gnt_valid_o(part_valid)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefer_wr_q <= 1'b0;
+    end else if (pop) begin
+      prefer_wr_q <= !pop_wr;
+    end
+  end
+
+  assign rd_pop_o   = pop && !pop_wr;
+  assign wr_pop_o   = pop && pop_wr;
+  assign pop_part_o = part_idx;
+
+  // ==========================================================================
+  // Fetch stage
+  // ==========================================================================
+  logic [RdTrkW-1:0] d1_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d1_valid_q <= 1'b0;
+    end else if (!stall) begin
+      d1_valid_q <= pop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pop) begin
+      d1_wr_q   <= pop_wr;
+      d1_idx_q  <= pop_wr ? RdTrkW'(wr_head_i[part_idx]) : rd_head_i[part_idx];
+      d1_part_q <= part_idx;
+    end
+  end
+
+  logic [  RegionW-1:0] d1_region;
+  logic [HostLineW-1:0] d1_line;
+
+  assign d1_region = d1_wr_q ? wr_region_i[WrTrkW'(d1_idx_q)] : rd_region_i[d1_idx_q];
+  assign d1_line   = d1_wr_q ? wr_line_i[WrTrkW'(d1_idx_q)] : rd_line_i[d1_idx_q];
+
+  // ==========================================================================
+  // Check stage: hold, range, operation and credit
+  // ==========================================================================
+  logic [RdTrkW-1:0] d2_idx_q;
+  logic [RegionW-1:0] d2_region_q;
+  logic [HostLineW-1:0] d2_line_q;
+  logic d2_partial_q;
+  logic d2_merged_q;
+  logic [NumWrTrk-1:0] merged_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d2_valid_q <= 1'b0;
+    end else if (!stall) begin
+      d2_valid_q <= d1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!stall && d1_valid_q) begin
+      d2_wr_q      <= d1_wr_q;
+      d2_idx_q     <= d1_idx_q;
+      d2_part_q    <= d1_part_q;
+      d2_region_q  <= d1_region;
+      d2_line_q    <= d1_line;
+      d2_partial_q <= wr_partial_i[WrTrkW'(d1_idx_q)];
+      d2_merged_q  <= merged_q[WrTrkW'(d1_idx_q)];
+    end
+  end
+
+  svr_region_t d2_entry;
+  logic [HostPageW-1:0] d2_page;
+  logic d2_in_range;
+  logic d2_held;
+  logic d2_go;
+  logic [PageIdxW-1:0] d2_page_idx;
+  svr_lop_e d2_op;
+  logic d2_first;
+  logic [NumRdTrk-1:0] rd_first_done_q;
+  logic [NumWrTrk-1:0] wr_first_done_q;
+
+  assign d2_entry    = region_i[d2_region_q];
+  assign d2_page     = d2_line_q[HostLineW-1:LineIdxW];
+  assign d2_in_range = d2_entry.en && (d2_page >= d2_entry.base) && (d2_page <= d2_entry.limit);
+  assign d2_held     = hold_i[d2_region_q];
+  assign d2_page_idx = PageIdxW'(d2_page - d2_entry.base);
+  assign d2_go       = d2_valid_q && !stall && !d2_held && d2_in_range;
+
+  always_comb begin
+    if (!d2_wr_q) begin
+      d2_op = LopRead;
+    end else if (d2_partial_q && !d2_merged_q && d2_entry.mode != ModeBypass) begin
+      d2_op = LopMerge;
+    end else begin
+      d2_op = LopWrite;
+    end
+  end
+
+  assign d2_first = d2_wr_q ? !wr_first_done_q[WrTrkW'(d2_idx_q)] : !rd_first_done_q[d2_idx_q];
+
+  assign credit_take = d2_go && d2_op == LopWrite;
+  assign credit_take_part = d2_part_q;
+
+  assign held_rd_o = d2_valid_q && !stall && d2_held && !d2_wr_q;
+  assign held_wr_o = d2_valid_q && !stall && d2_held && d2_wr_q;
+  assign held_idx_o = d2_idx_q;
+  assign decerr_rd_o = d2_valid_q && !stall && !d2_held && !d2_in_range && !d2_wr_q;
+  assign decerr_wr_o = d2_valid_q && !stall && !d2_held && !d2_in_range && d2_wr_q;
+  assign decerr_idx_o = d2_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merged_q        <= '0;
+      rd_first_done_q <= '0;
+      wr_first_done_q <= '0;
+    end else begin
+      merged_q <= merged_q | wr_merged_set_i;
+      if (d2_go && d2_op != LopMerge) begin
+        if (d2_wr_q) begin
+          wr_first_done_q[WrTrkW'(d2_idx_q)] <= 1'b1;
+        end else begin
+          rd_first_done_q[d2_idx_q] <= 1'b1;
+        end
+      end
+      if (rd_alloc_i) begin
+        rd_first_done_q[rd_alloc_idx_i] <= 1'b0;
+      end
+      if (wr_alloc_i) begin
+        wr_first_done_q[wr_alloc_idx_i] <= 1'b0;
+        merged_q[wr_alloc_idx_i]        <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Translate stage
+  // ==========================================================================
+  logic d3_valid_q;
+  svr_lop_t d3_op_q;
+  logic [MemFrameW-1:0] d3_frame_q;
+  logic [MemFrameW-1:0] d3_desc_q;
+  logic d3_first_q;
+  logic d3_merged_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d3_valid_q <= 1'b0;
+    end else if (!stall) begin
+      d3_valid_q <= d2_go;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (d2_go) begin
+      d3_op_q.op        <= d2_op;
+      d3_op_q.trk       <= d2_idx_q;
+      d3_op_q.part      <= d2_part_q;
+      d3_op_q.prio      <= prio_i[d2_part_q];
+      d3_op_q.mode      <= d2_entry.mode;
+      d3_op_q.region    <= d2_region_q;
+      d3_op_q.page      <= d2_page_idx;
+      d3_op_q.line      <= d2_line_q[LineIdxW-1:0];
+      d3_op_q.mem_line  <= '0;
+      d3_op_q.desc_line <= '0;
+      d3_op_q.partial   <= d2_op == LopWrite && d2_partial_q && !d2_merged_q;
+      d3_frame_q        <= d2_entry.frame_base;
+      d3_desc_q         <= d2_entry.desc_base;
+      d3_first_q        <= d2_first && d2_op != LopMerge;
+      d3_merged_q       <= d2_merged_q;
+    end
+  end
+
+  svr_lop_t d3_op;
+
+  always_comb begin
+    d3_op           = d3_op_q;
+    d3_op.mem_line  = {d3_frame_q + MemFrameW'(d3_op_q.page), d3_op_q.line};
+    d3_op.desc_line = {d3_desc_q, {LineIdxW{1'b0}}} + MemLineW'(d3_op_q.page);
+  end
+
+  // ==========================================================================
+  // Output register
+  // ==========================================================================
+  svr_lop_t out_op_q;
+  logic out_first_q;
+  logic out_merged_q;
+  logic fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (!stall) begin
+      out_valid_q <= d3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!stall && d3_valid_q) begin
+      out_op_q     <= d3_op;
+      out_first_q  <= d3_first_q;
+      out_merged_q <= d3_merged_q;
+    end
+  end
+
+  // The buffers are read as the operation enters the output register, and
+  // read again every stalled cycle so the data stays with it.
+  assign buf_rd_en_o   = stall || d3_valid_q;
+  assign buf_rd_addr_o = stall ? WrTrkW'(out_op_q.trk) : WrTrkW'(d3_op_q.trk);
+
+  always_comb begin
+    lcmp_wdata_o.strb = '0;
+    lcmp_wdata_o.data = '0;
+    if (out_op_q.op == LopWrite) begin
+      if (out_merged_q) begin
+        lcmp_wdata_o.strb = '1;
+        for (int unsigned b = 0; b < HostStrbW; b++) begin
+          lcmp_wdata_o.data[b*8+:8] = buf_strb_i[b] ? buf_data_i[b*8+:8] : merge_data_i[b*8+:8];
+        end
+      end else begin
+        lcmp_wdata_o.strb = buf_strb_i;
+        lcmp_wdata_o.data = buf_data_i;
+      end
+    end
+  end
+
+  assign fire         = out_valid_q && lcmp_ready_i;
+  assign lcmp_valid_o = out_valid_q;
+  assign lcmp_op_o    = out_op_q;
+
+  assign disp_valid_o = fire && out_first_q;
+  assign disp_op_o    = out_op_q.op;
+  assign disp_part_o  = out_op_q.part;
+
+  // ==========================================================================
+  // In-flight operations per region
+  // ==========================================================================
+  logic [ NumRdTrk-1:0] rd_flight_q;
+  logic [ NumWrTrk-1:0] wr_flight_q;
+  logic [ NumRdTrk-1:0] rd_flight_d;
+  logic [ NumWrTrk-1:0] wr_flight_d;
+  logic [NumRegion-1:0] busy_q;
+  logic [NumRegion-1:0] busy_d;
+
+  always_comb begin
+    rd_flight_d = rd_flight_q & ~rd_flight_clr_i;
+    wr_flight_d = wr_flight_q & ~wr_flight_clr_i;
+    if (d2_go && d2_wr_q) begin
+      wr_flight_d[WrTrkW'(d2_idx_q)] = 1'b1;
+    end
+    if (d2_go && !d2_wr_q) begin
+      rd_flight_d[d2_idx_q] = 1'b1;
+    end
+  end
+
+  // The region OR runs on registered flight bits, and the operation leaving
+  // the check stage is added beside it to keep the range compare off the OR.
+  always_comb begin
+    busy_d = '0;
+    for (int unsigned t = 0; t < NumRdTrk; t++) begin
+      busy_d[rd_region_i[t]] = busy_d[rd_region_i[t]] || (rd_flight_q[t] && !rd_flight_clr_i[t]);
+    end
+    for (int unsigned t = 0; t < NumWrTrk; t++) begin
+      busy_d[wr_region_i[t]] = busy_d[wr_region_i[t]] || (wr_flight_q[t] && !wr_flight_clr_i[t]);
+    end
+    if (d2_go) begin
+      busy_d[d2_region_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_flight_q <= '0;
+      wr_flight_q <= '0;
+      busy_q      <= '0;
+    end else begin
+      rd_flight_q <= rd_flight_d;
+      wr_flight_q <= wr_flight_d;
+      busy_q      <= busy_d;
+    end
+  end
+
+  assign busy_o = busy_q;
+
+  // ==========================================================================
+  // Read fence
+  // ==========================================================================
+  // Every host read line is counted in the epoch current at its first
+  // dispatch until it completes. A fence closes the current epoch and is
+  // done when that epoch's count drains.
+  logic [NumRdTrk-1:0] rd_counted_q;
+  logic [NumRdTrk-1:0] rd_epoch_q;
+  logic [1:0][RdTrkW:0] epoch_cnt_q;
+  logic epoch_q;
+  logic fence_active_q;
+  logic fence_epoch_q;
+  logic fence_queued_q;
+  logic fence_done_q;
+  logic count_up;
+  logic count_down_comp;
+  logic count_down_err;
+  logic fence_drained;
+
+  assign count_up        = d2_go && !d2_wr_q && !rd_counted_q[d2_idx_q];
+  assign count_down_comp = rd_comp_valid_i && rd_counted_q[rd_comp_idx_i];
+  assign count_down_err  = decerr_rd_o && rd_counted_q[d2_idx_q];
+  assign fence_drained   = fence_active_q && epoch_cnt_q[fence_epoch_q] == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_counted_q   <= '0;
+      rd_epoch_q     <= '0;
+      epoch_cnt_q    <= '0;
+      epoch_q        <= 1'b0;
+      fence_active_q <= 1'b0;
+      fence_epoch_q  <= 1'b0;
+      fence_queued_q <= 1'b0;
+      fence_done_q   <= 1'b0;
+    end else begin
+      for (int unsigned e = 0; e < 2; e++) begin
+        epoch_cnt_q[e] <= epoch_cnt_q[e]
+                        + (RdTrkW + 1)'(count_up && epoch_q == e[0])
+                        - (RdTrkW + 1)'(count_down_comp && rd_epoch_q[rd_comp_idx_i] == e[0])
+                        - (RdTrkW + 1)'(count_down_err && rd_epoch_q[d2_idx_q] == e[0]);
+      end
+      if (count_down_comp) begin
+        rd_counted_q[rd_comp_idx_i] <= 1'b0;
+      end
+      if (count_down_err) begin
+        rd_counted_q[d2_idx_q] <= 1'b0;
+      end
+      if (count_up) begin
+        rd_counted_q[d2_idx_q] <= 1'b1;
+        rd_epoch_q[d2_idx_q]   <= epoch_q;
+      end
+
+      fence_done_q <= fence_drained;
+      if (fence_drained) begin
+        fence_active_q <= fence_queued_q || fence_req_i;
+        fence_queued_q <= 1'b0;
+        if (fence_queued_q || fence_req_i) begin
+          fence_epoch_q <= epoch_q;
+          epoch_q       <= !epoch_q;
+        end
+      end else if (fence_req_i && !fence_active_q) begin
+        fence_active_q <= 1'b1;
+        fence_epoch_q  <= epoch_q;
+        epoch_q        <= !epoch_q;
+      end else if (fence_req_i) begin
+        fence_queued_q <= 1'b1;
+      end
+    end
+  end
+
+  assign fence_done_o = fence_done_q;
+
+endmodule

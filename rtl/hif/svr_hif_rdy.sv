@@ -1,0 +1,194 @@
+// ============================================================================
+// svr_hif_rdy.sv : per-partition ready lists and NACK parking
+// ============================================================================
+
+module svr_hif_rdy
+  import svr_pkg::*;
+#(
+    parameter  int unsigned NumTrk = 128,
+    localparam int unsigned IdxW   = $clog2(NumTrk)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // new tracker
+    input logic               alloc_i,
+    input logic [   IdxW-1:0] alloc_idx_i,
+    input logic [  PartW-1:0] alloc_part_i,
+    input logic [RegionW-1:0] alloc_region_i,
+    input logic               alloc_need_i,
+
+    // hazard permission
+    input logic [NumTrk-1:0] clear_i,
+
+    // dispatcher
+    output logic [NumPart-1:0]           nonempty_o,
+    output logic [NumPart-1:0][IdxW-1:0] head_o,
+    input  logic                         pop_i,
+    input  logic [  PartW-1:0]           pop_part_i,
+    input  logic                         held_i,
+    input  logic [   IdxW-1:0]           held_idx_i,
+    input  logic [ NumTrk-1:0]           done_i,
+    input  logic [ NumTrk-1:0]           requeue_i,
+
+    // parking
+    input logic                 nack_i,
+    input logic [     IdxW-1:0] nack_idx_i,
+    input logic                 wake_i,
+    input logic [          9:0] now_i,
+    input logic [NumRegion-1:0] hold_i,
+
+    output logic [NumTrk-1:0][RegionW-1:0] region_o
+);
+
+  typedef enum logic [2:0] {
+    LocIdle   = 3'd0,
+    LocList   = 3'd1,
+    LocFlight = 3'd2,
+    LocPark   = 3'd3,
+    LocHeld   = 3'd4
+  } loc_e;
+
+  logic [NumTrk-1:0] need_q;
+  loc_e loc_q[NumTrk];
+  logic [9:0] park_time_q[NumTrk];
+  logic [NumTrk-1:0][PartW-1:0] part_q;
+  logic [NumTrk-1:0][RegionW-1:0] region_q;
+
+  // ==========================================================================
+  // Push into the lists
+  // ==========================================================================
+  logic [NumTrk-1:0] want;
+  logic push_valid;
+  logic [IdxW-1:0] push_idx;
+  logic [PartW-1:0] push_part;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTrk; t++) begin
+      want[t] = need_q[t] && (loc_q[t] == LocIdle) && clear_i[t];
+    end
+  end
+
+  svr_hif_pick #(
+      .N(NumTrk)
+  ) u_push_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (want),
+      .ack_i  (1'b1),
+      .valid_o(push_valid),
+      .idx_o  (push_idx)
+  );
+
+  assign push_part = part_q[push_idx];
+
+  // ==========================================================================
+  // Linked lists, one per partition
+  // ==========================================================================
+  logic [NumPart-1:0] nonempty_q;
+  logic [NumPart-1:0][IdxW-1:0] head_q;
+  logic [NumPart-1:0][IdxW-1:0] tail_q;
+  logic [IdxW-1:0] next_q[NumTrk];
+  logic [IdxW-1:0] pop_idx;
+  logic pop_single;
+  logic push_append;
+
+  assign pop_idx     = head_q[pop_part_i];
+  assign pop_single  = head_q[pop_part_i] == tail_q[pop_part_i];
+  assign push_append = nonempty_q[push_part] && !(pop_i && pop_part_i == push_part && pop_single);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nonempty_q <= '0;
+      head_q     <= '0;
+      tail_q     <= '0;
+    end else begin
+      if (pop_i) begin
+        head_q[pop_part_i] <= next_q[pop_idx];
+        if (pop_single) begin
+          nonempty_q[pop_part_i] <= 1'b0;
+        end
+      end
+      if (push_valid) begin
+        tail_q[push_part]     <= push_idx;
+        nonempty_q[push_part] <= 1'b1;
+        if (!push_append) begin
+          head_q[push_part] <= push_idx;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_valid && push_append) begin
+      next_q[tail_q[push_part]] <= push_idx;
+    end
+  end
+
+  // ==========================================================================
+  // Tracker location
+  // ==========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      need_q <= '0;
+      for (int unsigned t = 0; t < NumTrk; t++) begin
+        loc_q[t] <= LocIdle;
+      end
+    end else begin
+      for (int unsigned t = 0; t < NumTrk; t++) begin
+        case (loc_q[t])
+          LocPark: begin
+            if (wake_i || park_time_q[t] == now_i) begin
+              loc_q[t] <= LocIdle;
+            end
+          end
+          LocHeld: begin
+            if (!hold_i[region_q[t]]) begin
+              loc_q[t] <= LocIdle;
+            end
+          end
+          LocIdle, LocList, LocFlight: ;
+          default: ;
+        endcase
+        if (push_valid && push_idx == IdxW'(t)) begin
+          loc_q[t] <= LocList;
+        end
+        if (pop_i && pop_idx == IdxW'(t)) begin
+          loc_q[t] <= LocFlight;
+        end
+        if (held_i && held_idx_i == IdxW'(t)) begin
+          loc_q[t] <= LocHeld;
+        end
+        if (requeue_i[t]) begin
+          loc_q[t] <= LocIdle;
+        end
+        if (nack_i && nack_idx_i == IdxW'(t)) begin
+          loc_q[t] <= wake_i ? LocIdle : LocPark;
+        end
+        if (done_i[t]) begin
+          need_q[t] <= 1'b0;
+          loc_q[t]  <= LocIdle;
+        end
+        if (alloc_i && alloc_idx_i == IdxW'(t)) begin
+          need_q[t] <= alloc_need_i;
+          loc_q[t]  <= LocIdle;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (nack_i) begin
+      park_time_q[nack_idx_i] <= now_i;
+    end
+    if (alloc_i) begin
+      part_q[alloc_idx_i]   <= alloc_part_i;
+      region_q[alloc_idx_i] <= alloc_region_i;
+    end
+  end
+
+  assign nonempty_o = nonempty_q;
+  assign head_o     = head_q;
+  assign region_o   = region_q;
+
+endmodule
