@@ -303,6 +303,12 @@ Trackers of one partition at its maximum       AR or AW is held (it is one chann
                                                outstanding lines within its maximum
 =============================================  ===================================================
 
+A write burst keeps the tracker of its first line until its B response, so
+a partition that issues write bursts of more than one beat must have a
+write-tracker maximum of at least 2. The reserved-minimum check of admission
+lags by a cycle, so admission may stop one read tracker or two write
+trackers before the exact reserved point.
+
 6.4 Completion bound
 --------------------
 
