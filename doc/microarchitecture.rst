@@ -229,19 +229,20 @@ Level  Entries
 7      ``PrioBg``
 =====  ======================================================================
 
-A bank stops counting as a hit after ``run_max`` launches in a row to the
-same row of that bank, until another row of the bank is launched. The cap
-reaches the select three launches late, so a run can be up to
-``run_max`` + 3 long. Bank and row are ``bank_lsb`` (5 bits) and
-``row_lsb`` (``row_bits`` bits) of the DRAM byte address.
+After ``run_max`` launches in a row to one row of a bank, the other rows of
+that bank count as hits instead, until one of them is launched. The cap
+reaches the select three launches late, so a run is up to ``run_max`` + 3
+long while other rows of the bank are waiting. Bank and row are the fields
+at ``bank_lsb`` (5 bits) and ``row_lsb`` (``row_bits`` bits) of the DRAM
+byte address.
 
 One command is launched per cycle, in this order: an urgent write, an old
-read, an old write, a write while draining, a read, and a write when no read
-is waiting. Draining starts when the queued (not yet issued) writes reach
-``wq_high`` and stops when they fall to ``wq_low``. While draining, a
-read other than an old one is launched only in a cycle where no write can
-be. A stream of reads issues one per cycle, and
-a drain issues one write per cycle.
+read, an old write, a write while draining, a read, and a write when no
+read is waiting. Draining starts when the queued (not yet issued) writes
+reach ``wq_high`` and stops when they fall to ``wq_low``. While draining,
+a read other than an old one is launched only in a cycle where no write
+can be. A stream of reads issues one read per cycle, and a drain issues
+one write per cycle.
 
 4.5 Returns and credits
 -----------------------
@@ -394,7 +395,8 @@ is freed, and ``ErrDescFill`` is logged once.
 ---------------------
 
 An entry is written with tag ``SrcMdcWb``, index entry, all strobes, and is
-held until its response. An entry stays readable by later misses until it
+held until its response. Entries of one line are sent in the order they were
+taken, whatever their index. An entry stays readable by later misses until it
 is answered ``OKAY``. On an error the descriptor is pinned, with its dirty
 bit set, where it is cached, or installed again from the entry. A pinned way
 is never chosen as a victim and never written back by a walk, so the
@@ -413,7 +415,9 @@ write-back errors, poison, page clear, walk.
 - Walk: while ``csr_mdc_walk_req_i`` is high, one operation per set finds
   the first valid, unpinned way whose line lies in [lo, hi] and is dirty
   (or, with ``csr_mdc_walk_inval_i``, any such way). It writes it back and
-  invalidates it when asked, and repeats the set until nothing is left.
+  invalidates it when asked, and repeats the set until every way found by
+  its first look is done. Ways dirtied after that look stay dirty, so a
+  write stream to one set cannot hold the walk.
   ``mdc_csr_walk_done_o`` pulses once every set is passed and every walk
   write-back is answered. The next walk starts after the request drops.
 - Page clear: the descriptor becomes all zeros and dirty. A miss takes a

@@ -1,0 +1,20 @@
+# ============================================================================
+# msch.mk : svr_msch unit tests
+# ============================================================================
+
+MSCH_TESTS := msch_random msch_backpressure msch_fwd msch_merge msch_watermark msch_drain \
+              msch_runs msch_dr6 msch_credit msch_reserve msch_slverr msch_stream msch_reset
+MSCH_SRC   := $(shell cat rtl/svr_common.f rtl/svr_msch.f) rtl/msch/svr_msch_chk.sv \
+              dv/common/svr_ddr_model.sv dv/msch/tb_msch.sv
+MSCH_BIN   := $(BUILD)/msch/tb_msch
+
+TESTS += $(MSCH_TESTS)
+
+$(MSCH_BIN): $(MSCH_SRC) dv/msch/tb_msch_tests.svh
+	@mkdir -p $(BUILD)/msch
+	$(VERILATOR) $(VL_SIM_FLAGS) -Idv/msch --top-module tb_msch \
+	    --Mdir $(BUILD)/msch -o tb_msch $(MSCH_SRC) > $(BUILD)/msch/build.log 2>&1 \
+	    || { tail -40 $(BUILD)/msch/build.log; echo "TEST FAILED: msch: build"; exit 1; }
+
+$(addprefix test-,$(MSCH_TESTS)): test-%: $(MSCH_BIN)
+	$(MSCH_BIN) $(VL_RUN_ARGS) +test=$*

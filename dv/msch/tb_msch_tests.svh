@@ -1,0 +1,451 @@
+// ============================================================================
+// tb_msch_tests.svh : svr_msch test cases
+// ============================================================================
+
+  // ==========================================================================
+  // Reservation monitor
+  // ==========================================================================
+  bit  host_rd_stalled;
+  bit  mdc_taken_while_host_full;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cl_valid[Host] && !cl_ready[Host]) begin
+        if (cl_req[Host].write) fail("host write refused");
+        if (open_cnt[Host][0] < int'(RdqHostMax)) begin
+          fail($sformatf("host read refused with %0d host reads open", open_cnt[Host][0]));
+        end
+        host_rd_stalled = 1'b1;
+      end
+      if (cl_valid[Mdc] && !cl_ready[Mdc]) begin
+        if (cl_req[Mdc].write ? open_cnt[Mdc][1] < int'(WrqDepth - WrqHostMax)
+                              : open_cnt[Mdc][0] < int'(RdqDepth - RdqHostMax)) begin
+          fail($sformatf("mdc request refused with %0d reads and %0d writes open",
+                         open_cnt[Mdc][0], open_cnt[Mdc][1]));
+        end
+      end
+      if (cl_valid[Mdc] && cl_ready[Mdc] && open_cnt[Host][0] >= int'(RdqHostMax)) begin
+        mdc_taken_while_host_full = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stimulus shapes
+  // ==========================================================================
+  function automatic longint far_line(int i);
+    return make_line(8 + i % 16, 100 + (i / 16) % 64, (i / 1024) % 128);
+  endfunction
+
+  function automatic void background_reads(int count, int first);
+    for (int i = 0; i < count; i++) begin
+      add(Host, make_item(Host, 1'b0, 1'b0, far_line(first + i), PrioShare, 0));
+    end
+  endfunction
+
+  function automatic void report(string what);
+    $display("%s: %s: %0d reads, %0d writes, max latency %0d, bound %0d, forwarded %0d",
+             test_name, what, reads_done, writes_done, max_latency, bound_base(), forwarded);
+  endfunction
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  task automatic test_random(int count);
+    gen_random(count, 24);
+    wait_idle(100000);
+    check_image();
+  endtask
+
+  task automatic test_fwd();
+    longint l_full   = make_line(1, 1, 1);
+    longint l_narrow = make_line(1, 1, 2);
+    longint l_part   = make_line(1, 1, 3);
+    longint l_mdc    = make_line(1, 1, 4);
+    longint l_host   = make_line(1, 1, 5);
+    longint l_same   = make_line(1, 1, 6);
+    item_t  item;
+
+    // keep reads waiting so that writes stay queued
+    u_ddr.set_ready(100, 100, 40);
+    ready_k = 3;
+    background_reads(40, 0);
+    add(Host, make_item(Host, 1'b1, 1'b0, l_full, PrioShare, 0));
+    add(Host, make_item(Host, 1'b0, 1'b0, l_full, PrioShare, 0));
+    add(Host, make_item(Host, 1'b0, 1'b1, l_full, PrioShare, 0));
+    item = make_item(Host, 1'b1, 1'b1, l_narrow, PrioShare, 0);
+    add(Host, item);
+    add(Host, make_item(Host, 1'b0, 1'b1, l_narrow, PrioShare, 0));
+    add(Host, make_item(Host, 1'b0, 1'b0, l_narrow, PrioShare, 0));
+    item = make_item(Host, 1'b1, 1'b0, l_part, PrioShare, 0);
+    item.wdata.strb = 64'h00ff_00ff_0f0f_f0f0;
+    add(Host, item);
+    add(Host, make_item(Host, 1'b0, 1'b0, l_part, PrioShare, 0));
+    add(Mdc, make_item(Mdc, 1'b1, 1'b0, l_mdc, PrioShare, 0));
+    background_reads(8, 40);
+    item = make_item(Host, 1'b0, 1'b0, l_mdc, PrioShare, 0);
+    item.after = seq - 8;
+    add(Host, item);
+    add(Host, make_item(Host, 1'b1, 1'b0, l_host, PrioShare, 0));
+    background_reads(4, 48);
+    item = make_item(Mdc, 1'b0, 1'b0, l_host, PrioShare, 0);
+    item.after = seq - 4;
+    add(Mdc, item);
+    // a host write and an mdc read of one line in the same cycle
+    background_reads(1, 52);
+    item = make_item(Host, 1'b1, 1'b0, l_same, PrioShare, 0);
+    item.after = seq;
+    add(Host, item);
+    item = make_item(Mdc, 1'b0, 1'b0, l_same, PrioShare, 0);
+    item.after = seq - 1;
+    add(Mdc, item);
+    background_reads(200, 53);
+    wait_idle(20000);
+    check_image();
+    if (ar_to_line.exists(l_same)) fail("same-cycle read of a written line went to DRAM");
+    if (ar_to_line.exists(l_full)) fail("read of a fully written line went to DRAM");
+    if (ar_to_line.exists(l_mdc)) fail("host read of a queued mdc write went to DRAM");
+    if (ar_to_line.exists(l_host)) fail("mdc read of a queued host write went to DRAM");
+    if (!ar_to_line.exists(l_narrow) || ar_to_line[l_narrow] != 1) begin
+      fail("a full read after a narrow write must read DRAM once");
+    end
+    if (!ar_to_line.exists(l_part)) fail("a read of partly written line must read DRAM");
+    report("forwarding");
+  endtask
+
+  task automatic test_merge();
+    longint m1 = make_line(2, 7, 1);
+    longint m2 = make_line(2, 7, 2);
+    longint m3 = make_line(2, 7, 3);
+    item_t  w1;
+    item_t  w2;
+    int     w2_ctx;
+    int     w1_ctx;
+
+    u_ddr.set_ready(100, 100, 40);
+    ready_k = 3;
+    background_reads(40, 0);
+    w1 = make_item(Host, 1'b1, 1'b0, m1, PrioShare, 0);
+    w1.wdata.strb = 64'h0000_0000_ffff_ffff;
+    add(Host, w1);
+    w1_ctx = seq;
+    w2 = make_item(Host, 1'b1, 1'b0, m1, PrioExcess, 0);
+    w2.wdata.strb = 64'hffff_ffff_0000_0000;
+    add(Host, w2);
+    w2_ctx = seq;
+    add(Mdc, make_item(Mdc, 1'b1, 1'b0, m2, PrioShare, 0));
+    add(Mdc, make_item(Mdc, 1'b1, 1'b0, m2, PrioShare, 0));
+    add(Host, make_item(Host, 1'b1, 1'b0, m3, PrioShare, 1));
+    add(Host, make_item(Host, 1'b0, 1'b0, m3, PrioShare, 0));
+    add(Host, make_item(Host, 1'b1, 1'b0, m3, PrioShare, 1));
+    background_reads(20, 40);
+    add(Host, make_item(Host, 1'b0, 1'b0, m1, PrioShare, 0));
+    background_reads(200, 60);
+    wait_idle(20000);
+    check_image();
+    if (!aw_to_line.exists(m1) || aw_to_line[m1] != 1) fail("two queued host writes did not merge");
+    if (!aw_to_line.exists(m2) || aw_to_line[m2] != 2) fail("mdc writes must not merge");
+    if (!aw_to_line.exists(m3) || aw_to_line[m3] != 2) fail("a write merged across a read");
+    if (ar_to_line.exists(m1)) fail("read of the merged full line went to DRAM");
+    if (!open_req.exists(w1_ctx) || open_req.exists(w2_ctx)) begin
+      fail("the merged write must answer with the newer tag only");
+    end
+    if (credit_cycle.size() == 0 || credit_cycle[0] > first_aw_cycle + 2) begin
+      fail("credit of the merged write did not return at once");
+    end
+    report("merge");
+  endtask
+
+  task automatic test_watermark();
+    cfg.wq_high = 7'd16;
+    cfg.wq_low  = 7'd4;
+    cfg.age_max = 10'd1023;
+    u_ddr.set_ready(100, 100, 30);
+    ready_k = 4;
+    for (int i = 0; i < 300; i++) begin
+      add(Host, make_item(Host, 1'b0, 1'b0, far_line(i), PrioShare, 0));
+      if (i % 4 == 0 && i < 160) begin
+        add(Host, make_item(Host, 1'b1, 1'b0, make_line(3, 9, i / 4), PrioShare, 0));
+      end
+    end
+    wait_idle(40000);
+    check_image();
+    // acceptance runs three cycles ahead of the queue count
+    if (pending_max_before_aw < int'(cfg.wq_high) || pending_max_before_aw > int'(cfg.wq_high) + 3)
+    begin
+      fail($sformatf("first write issued at %0d queued, high watermark %0d", pending_max_before_aw,
+                     cfg.wq_high));
+    end
+    report($sformatf("watermark, first write issued at %0d queued", pending_max_before_aw));
+  endtask
+
+  task automatic test_watermark_drain();
+    int level;
+    cfg.wq_high = 7'd16;
+    cfg.wq_low  = 7'd4;
+    cfg.age_max = 10'd1023;
+    u_ddr.set_ready(100, 100, 30);
+    ready_k = 4;
+    for (int i = 0; i < 400; i++) begin
+      add(Host, make_item(Host, 1'b0, 1'b0, far_line(i), PrioShare, 0));
+      if (i % 4 == 0 && i < 160) begin
+        add(Host, make_item(Host, 1'b1, 1'b0, make_line(3, 9, i / 4), PrioShare, 0));
+      end
+    end
+    // wait for the first drain and see where it stops
+    while (first_aw_cycle < 0) @(posedge clk);
+    level = 1000;
+    for (int i = 0; i < 40; i++) begin
+      @(posedge clk);
+      if (pending_wr < level) level = pending_wr;
+    end
+    if (level > int'(cfg.wq_low)) fail($sformatf("drain stopped at %0d queued writes", level));
+    // the drain issues one write per cycle
+    if (aw_cycle.size() < 12 || aw_cycle[11] - aw_cycle[0] > 11 + 2) begin
+      fail($sformatf("drain issued %0d writes, the 12th %0d cycles after the first",
+                     aw_cycle.size(), aw_cycle.size() >= 12 ? aw_cycle[11] - aw_cycle[0] : -1));
+    end
+    wait_idle(40000);
+    check_image();
+    report($sformatf("drain, lowest level %0d", level));
+  endtask
+
+  task automatic test_runs();
+    real dut_rate;
+    real fcfs_rate;
+    cfg.age_max = 10'd1023;
+    cfg.run_max = 4'd8;
+    u_ddr.set_ready(100, 100, 50);
+    ready_k = 2;
+    for (int i = 0; i < 4000; i++) begin
+      add(Host, make_item(Host, 1'b0, 1'b0,
+                          make_line($urandom_range(0, 3), $urandom_range(0, 3),
+                                    $urandom_range(0, 127)),
+                          PrioShare, 0));
+    end
+    wait_idle(60000);
+    dut_rate  = real'(u_ddr.row_hits()) / real'(u_ddr.accesses());
+    fcfs_rate = real'(fcfs_hits) / real'(fcfs_accesses);
+    $display("%s: row hits %0.3f scheduled, %0.3f first come first served", test_name, dut_rate,
+             fcfs_rate);
+    $display("%s: longest run %0d, %0d of %0d reads past run_max %0d, %0d starved another row",
+             test_name, run_max_seen, run_over, ar_count, cfg.run_max, run_starved);
+    if (dut_rate < fcfs_rate + 0.10) fail("runs do not raise the row-hit fraction");
+    // the cap reaches the select three launches late
+    if (run_starved != 0) begin
+      fail($sformatf("%0d reads extended a run past run_max + 3 while another row waited",
+                     run_starved));
+    end
+    report("runs");
+  endtask
+
+  task automatic test_dr6();
+    longint      x = make_line(5, 5, 5);
+    longint      y = make_line(5, 5, 6);
+    longint      z = make_line(5, 5, 7);
+    item_t       item;
+    int unsigned wr_ctx;
+    int unsigned chain_ctx;
+    int unsigned read_ctx;
+    int unsigned same_ctx;
+    cfg.wq_high = 7'd60;
+    cfg.age_max = 10'd1023;
+    u_ddr.set_ready(100, 100, 60);
+    ready_k = 2;
+    background_reads(400, 0);
+    item = make_item(Host, 1'b1, 1'b0, x, PrioShare, 0);
+    item.wdata.strb = 64'h0000_0000_0000_ffff;
+    add(Host, item);
+    wr_ctx = seq;
+    background_reads(20, 400);
+    add(Host, make_item(Host, 1'b0, 1'b0, x, PrioShare, 0));
+    background_reads(1000, 420);
+    // an mdc write behind a queued host write, then a read: both writes turn urgent
+    item = make_item(Host, 1'b1, 1'b0, y, PrioShare, 0);
+    item.wdata.strb = 64'h0000_0000_00ff_0000;
+    add(Host, item);
+    chain_ctx = seq;
+    item = make_item(Mdc, 1'b1, 1'b0, y, PrioShare, 0);
+    item.wdata.strb = 64'h0000_ff00_0000_0000;
+    item.after = seq;
+    add(Mdc, item);
+    background_reads(10, 1420);
+    item = make_item(Host, 1'b0, 1'b0, y, PrioShare, 0);
+    item.after = seq - 10;
+    add(Host, item);
+    read_ctx = seq;
+    background_reads(1, 1430);
+    item = make_item(Host, 1'b1, 1'b0, z, PrioShare, 0);
+    item.wdata.strb = 64'h0000_00ff_0000_0000;
+    item.after = seq;
+    add(Host, item);
+    item = make_item(Mdc, 1'b0, 1'b0, z, PrioShare, 0);
+    item.after = seq - 1;
+    add(Mdc, item);
+    same_ctx = seq;
+    background_reads(1000, 1431);
+    while (!open_req.exists(wr_ctx) || cycle < 10) @(posedge clk);
+    for (int i = 0; i < 600 && open_req.exists(wr_ctx); i++) @(posedge clk);
+    if (open_req.exists(wr_ctx)) fail("partial write under a read stream not done in 600 cycles");
+    while (!accepted_seq.exists(read_ctx)) @(posedge clk);
+    for (int i = 0; i < 600 && open_req.exists(read_ctx); i++) @(posedge clk);
+    if (open_req.exists(chain_ctx) || open_req.exists(read_ctx)) begin
+      fail("read behind two queued writes not done in 600 cycles");
+    end
+    while (!accepted_seq.exists(same_ctx)) @(posedge clk);
+    for (int i = 0; i < 600 && open_req.exists(same_ctx); i++) @(posedge clk);
+    if (open_req.exists(same_ctx)) fail("read beside a partial write not done in 600 cycles");
+    wait_idle(60000);
+    check_image();
+    report("urgent partial write");
+  endtask
+
+  task automatic test_credit();
+    u_ddr.set_latency(300);
+    latency = 300;
+    for (int i = 0; i < 400; i++) begin
+      longint line = $urandom_range(0, 3) == 0 ? make_line(6, 1, $urandom_range(0, 7))
+                                               : make_line(6, 2 + i, 0);
+      add(Host, make_item(Host, 1'b1, $urandom_range(0, 3) == 0, line, rand_prio(),
+                          $urandom_range(0, 2)));
+    end
+    fork
+      begin
+        bit hit_zero = 1'b0;
+        while (stim[Host].size() > 0) begin
+          @(posedge clk);
+          if (credits == 0) hit_zero = 1'b1;
+        end
+        if (!hit_zero) fail("credits never ran out");
+      end
+    join
+    wait_idle(60000);
+    check_image();
+    report("credits");
+  endtask
+
+  task automatic test_reserve();
+    u_ddr.set_latency(400);
+    latency = 400;
+    for (int i = 0; i < 300; i++) begin
+      add(Host, make_item(Host, 1'b0, 1'b0, far_line(i), rand_prio(), 0));
+    end
+    for (int i = 0; i < 60; i++) begin
+      add(Mdc, make_item(Mdc, i % 3 == 0, 1'b0, make_line(7, 3, i), PrioShare, 0));
+    end
+    offer_pct = '{100, 30};
+    wait_idle(60000);
+    check_image();
+    if (!host_rd_stalled) fail("host reads never filled their entries");
+    if (!mdc_taken_while_host_full) fail("no mdc request accepted while host reads were full");
+    report("reserved entries");
+  endtask
+
+  task automatic test_slverr();
+    for (int i = 0; i < 4; i++) begin
+      longint rl = make_line(9, 1, i);
+      longint wl = make_line(9, 2, i);
+      u_ddr.inject_error(1'b0, rl << LineOffW, 1);
+      rd_err_left[rl] = 1;
+      u_ddr.inject_error(1'b1, wl << LineOffW, 1);
+      wr_err_left[wl] = 1;
+      add(i % 2 ? Mdc : Host, make_item(i % 2 ? Mdc : Host, 1'b0, 1'b0, rl, PrioShare, 0));
+      add(i % 2 ? Mdc : Host, make_item(i % 2 ? Mdc : Host, 1'b1, 1'b0, wl, PrioShare, 0));
+      background_reads(10, 10 * i);
+    end
+    gen_random(300, 24);
+    wait_idle(40000);
+    check_image();
+    report("SLVERR");
+  endtask
+
+  task automatic test_stream();
+    longint ar_first;
+    real    rate;
+    for (int i = 0; i < 20000; i++) begin
+      add(Host, make_item(Host, 1'b0, 1'b0,
+                          make_line($urandom_range(0, 31), $urandom_range(0, 1023),
+                                    $urandom_range(0, 127)), PrioShare, 0));
+    end
+    wait_idle(60000);
+    rate = real'(ar_count) / real'(last_ar_cycle - first_ar_cycle + 1);
+    $display("%s: %0d reads issued in %0d cycles, %0.3f per cycle", test_name, ar_count,
+             last_ar_cycle - first_ar_cycle + 1, rate);
+    if (rate < 0.95) fail($sformatf("read issue rate %0.3f below 0.95", rate));
+    report("stream");
+  endtask
+
+  // reset in mid-traffic, then requests in the first cycle after it
+  task automatic test_reset();
+    gen_random(1500, 24);
+    repeat (1500) @(posedge clk);
+    if (open_req.size() == 0) fail("no traffic in flight at the reset");
+    rst_n <= 1'b0;
+    @(posedge clk);
+    stim[Host].delete();
+    stim[Mdc].delete();
+    open_req.delete();
+    shadow.delete();
+    open_cnt    = '{default: 0};
+    credits     = WrqHostMax;
+    pending_wr  = 0;
+    ar_count    = 0;
+    aw_count    = 0;
+    beat_rd     = 0;
+    beat_wr     = 0;
+    cl_valid   <= '0;
+    repeat (4) @(posedge clk);
+    if (cl_ready != '0) fail("ready while in reset");
+    // new lines only, because writes cut by the reset may or may not have landed
+    for (int c = 0; c < NumClient; c++) begin
+      add(c, make_item(c, 1'b1, 1'b0, make_line(20 + c, 500, 1), PrioShare, 0));
+      add(c, make_item(c, 1'b0, 1'b0, make_line(20 + c, 500, 1), PrioShare, 0));
+    end
+    for (int c = 0; c < NumClient; c++) begin
+      cl_valid[c] <= 1'b1;
+      cl_req[c]   <= stim[c][0].req;
+      cl_wdata[c] <= stim[c][0].wdata;
+    end
+    rst_n <= 1'b1;
+    @(posedge clk);
+    #1;
+    if (cl_ready != '1) fail("request not accepted in the first cycle after reset");
+    for (int i = 0; i < 300; i++) begin
+      int c = $urandom_range(0, 1);
+      add(c, make_item(c, $urandom_range(0, 1), 1'b0, make_line(24, 600 + i % 8, i % 16),
+                       PrioShare, 0));
+    end
+    wait_idle(40000);
+    check_image();
+    report("reset");
+  endtask
+
+  task automatic run_test();
+    reset_dut();
+    unique case (test_name)
+      "msch_random": test_random(4000);
+      "msch_backpressure": begin
+        u_ddr.set_ready(50, 50, 50);
+        offer_pct = '{70, 50};
+        ready_k   = 3;
+        test_random(3000);
+      end
+      "msch_fwd":       test_fwd();
+      "msch_merge":     test_merge();
+      "msch_watermark": test_watermark();
+      "msch_drain":     test_watermark_drain();
+      "msch_runs":      test_runs();
+      "msch_dr6":       test_dr6();
+      "msch_credit":    test_credit();
+      "msch_reserve":   test_reserve();
+      "msch_slverr":    test_slverr();
+      "msch_stream":    test_stream();
+      "msch_reset":     test_reset();
+      default:          fail("unknown test");
+    endcase
+    if (beat_rd != ar_count || beat_wr != aw_count) begin
+      fail($sformatf("beat counts %0d/%0d differ from AR/AW %0d/%0d", beat_rd, beat_wr, ar_count,
+                     aw_count));
+    end
+    report("done");
+  endtask

@@ -1,0 +1,474 @@
+// ============================================================================
+// svr_msch.sv : downstream scheduler
+// ============================================================================
+
+module svr_msch
+  import svr_pkg::*;
+  import svr_msch_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // clients
+    input  logic       ldec_msch_valid_i,
+    output logic       ldec_msch_ready_o,
+    input  svr_dreq_t  ldec_msch_req_i,
+    input  svr_wdata_t ldec_msch_wdata_i,
+    input  logic       mdc_msch_valid_i,
+    output logic       mdc_msch_ready_o,
+    input  svr_dreq_t  mdc_msch_req_i,
+    input  svr_wdata_t mdc_msch_wdata_i,
+
+    // responses and credits
+    output logic                 msch_rd_valid_o,
+    output svr_drd_t             msch_rd_o,
+    output logic                 msch_wr_valid_o,
+    output svr_dwr_t             msch_wr_o,
+    output logic                 msch_hif_wcredit_valid_o,
+    output logic     [PartW-1:0] msch_hif_wcredit_part_o,
+
+    // configuration and counters
+    input  svr_msch_cfg_t             csr_msch_cfg_i,
+    output logic                      msch_csr_beat_valid_o,
+    output logic                      msch_csr_beat_write_o,
+    output logic                      msch_csr_beat_narrow_o,
+    output logic          [PartW-1:0] msch_csr_beat_part_o,
+
+    // memory AXI4 master
+    output logic                m_awvalid_o,
+    input  logic                m_awready_i,
+    output logic [ MemWidW-1:0] m_awid_o,
+    output logic [MemAddrW-1:0] m_awaddr_o,
+    output logic [         7:0] m_awlen_o,
+    output logic [         2:0] m_awsize_o,
+    output logic [         1:0] m_awburst_o,
+    output logic                m_wvalid_o,
+    input  logic                m_wready_i,
+    output logic [MemDataW-1:0] m_wdata_o,
+    output logic [MemStrbW-1:0] m_wstrb_o,
+    output logic                m_wlast_o,
+    input  logic                m_bvalid_i,
+    output logic                m_bready_o,
+    input  logic [ MemWidW-1:0] m_bid_i,
+    input  logic [         1:0] m_bresp_i,
+    output logic                m_arvalid_o,
+    input  logic                m_arready_i,
+    output logic [ MemRidW-1:0] m_arid_o,
+    output logic [MemAddrW-1:0] m_araddr_o,
+    output logic [         7:0] m_arlen_o,
+    output logic [         2:0] m_arsize_o,
+    output logic [         1:0] m_arburst_o,
+    input  logic                m_rvalid_i,
+    output logic                m_rready_o,
+    input  logic [ MemRidW-1:0] m_rid_i,
+    input  logic [MemDataW-1:0] m_rdata_i,
+    input  logic [         1:0] m_rresp_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // every beat is the last
+    input  logic                m_rlast_i
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // ==========================================================================
+  // Client ports in client order
+  // ==========================================================================
+  logic       [NumClient-1:0] client_valid;
+  logic       [NumClient-1:0] client_ready;
+  svr_dreq_t  [NumClient-1:0] client_req;
+  svr_wdata_t [NumClient-1:0] client_wdata;
+
+  assign client_valid[ClientHost] = ldec_msch_valid_i;
+  assign client_req[ClientHost]   = ldec_msch_req_i;
+  assign client_wdata[ClientHost] = ldec_msch_wdata_i;
+  assign client_valid[ClientMdc]  = mdc_msch_valid_i;
+  assign client_req[ClientMdc]    = mdc_msch_req_i;
+  assign client_wdata[ClientMdc]  = mdc_msch_wdata_i;
+  assign ldec_msch_ready_o        = client_ready[ClientHost];
+  assign mdc_msch_ready_o         = client_ready[ClientMdc];
+
+  // ==========================================================================
+  // Interconnect
+  // ==========================================================================
+  // allocation and compare
+  logic             [NumClient-1:0]               rd_avail;
+  logic             [NumClient-1:0][  RdIdxW-1:0] rd_alloc_idx;
+  logic             [NumClient-1:0]               rd_take;
+  logic             [NumClient-1:0]               wr_avail;
+  logic             [NumClient-1:0][  WrIdxW-1:0] wr_alloc_idx;
+  logic             [NumClient-1:0]               wr_take;
+  logic             [NumClient-1:0][MemLineW-1:0] cmp_line;
+  logic             [NumClient-1:0][RdqDepth-1:0] rd_match;
+  logic             [NumClient-1:0][WrqDepth-1:0] wr_match;
+
+  // queue state
+  logic             [ RdqDepth-1:0]               rd_valid;
+  logic             [ RdqDepth-1:0]               rd_blk;
+  logic             [ WrqDepth-1:0]               wr_valid;
+  logic             [ WrqDepth-1:0]               wr_issued;
+  logic             [ WrqDepth-1:0]               wr_host;
+  logic             [ WrqDepth-1:0]               wr_urgent;
+  logic             [ WrqDepth-1:0]               wr_fwd_zero;
+  logic             [ WrqDepth-1:0]               wr_cov_lo;
+  logic             [ WrqDepth-1:0]               wr_cov_hi;
+
+  // commits
+  svr_msch_rd_cmt_t [NumClient-1:0]               rd_cmt;
+  logic             [NumClient-1:0]               claim_valid;
+  logic             [NumClient-1:0][RdqDepth-1:0] claim_vec;
+  logic             [NumClient-1:0][  WrIdxW-1:0] claim_widx;
+  svr_msch_wr_cmt_t [NumClient-1:0]               wr_cmt;
+  svr_msch_wline_t  [NumClient-1:0]               wr_cmt_wline;
+  logic             [NumClient-1:0]               merge_rsv;
+  logic             [NumClient-1:0]               urgent_set;
+  logic             [NumClient-1:0]               fwd_inc;
+  logic             [NumClient-1:0][  WrIdxW-1:0] rd_widx;
+  logic             [NumClient-1:0]               merge_credit;
+  logic             [NumClient-1:0][   PartW-1:0] merge_credit_part;
+
+  // selection and launch
+  logic             [ NumLevel-1:0][RdqDepth-1:0] rd_level;
+  logic             [ NumLevel-1:0][WrqDepth-1:0] wr_level;
+  logic                                           rd_pick_valid;
+  logic             [   RdIdxW-1:0]               rd_pick_idx;
+  logic             [   LevelW-1:0]               rd_pick_level;
+  logic                                           rd_pick_elig;
+  svr_msch_ent_t                                  rd_pick_ent;
+  logic                                           wr_pick_valid;
+  logic             [   WrIdxW-1:0]               wr_pick_idx;
+  logic             [   LevelW-1:0]               wr_pick_level;
+  logic                                           wr_pick_ok;
+  svr_msch_ent_t                                  wr_pick_ent;
+  logic                                           rd_launch;
+  logic                                           wr_launch;
+  logic                                           rd_waiting;
+  logic             [     WrIdxW:0]               wr_pending;
+  logic                                           wdata_valid;
+  svr_msch_wline_t                                wdata;
+
+  // open rows
+  logic                                           row_upd_valid;
+  logic             [    BankW-1:0]               row_upd_bank;
+  logic             [     RowW-1:0]               row_upd_row;
+  logic                                           row_upd_capped;
+  logic             [  NumBank-1:0]               row_open;
+  logic             [  NumBank-1:0][    RowW-1:0] row;
+  logic             [  NumBank-1:0]               row_capped;
+
+  // returns
+  logic                                           fwd_valid;
+  logic             [   RdIdxW-1:0]               fwd_idx;
+  logic             [   WrIdxW-1:0]               fwd_widx;
+  logic                                           fwd_req;
+  logic                                           fwd_gnt;
+  logic                                           fwd_take;
+  logic                                           fwd_data_valid;
+  logic             [ MemDataW-1:0]               fwd_data;
+  logic                                           rd_block;
+  logic                                           meta_rd_en;
+  logic             [   RdIdxW-1:0]               meta_rd_idx;
+  svr_msch_meta_t                                 meta_rd_data;
+  logic                                           rd_done;
+  logic             [   RdIdxW-1:0]               rd_done_idx;
+  logic                                           done_blk;
+  logic             [   WrIdxW-1:0]               done_blk_widx;
+  logic                                           rd_cnt_dec;
+  logic             [   WrIdxW-1:0]               rd_cnt_dec_idx;
+  logic                                           fwd_dec;
+  logic             [   WrIdxW-1:0]               fwd_dec_idx;
+  logic                                           wr_free;
+  logic             [   WrIdxW-1:0]               wr_free_idx;
+  svr_msch_meta_t                                 free_meta;
+  logic                                           free_host;
+  logic             [    PartW-1:0]               free_part;
+  logic                                           free_credit;
+
+  assign fwd_take = fwd_req && fwd_gnt;
+
+  // ==========================================================================
+  // Enqueue
+  // ==========================================================================
+  svr_msch_enq u_enq (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .bank_lsb_i     (csr_msch_cfg_i.bank_lsb),
+      .row_lsb_i      (csr_msch_cfg_i.row_lsb),
+      .row_bits_i     (csr_msch_cfg_i.row_bits),
+      .valid_i        (client_valid),
+      .ready_o        (client_ready),
+      .req_i          (client_req),
+      .wdata_i        (client_wdata),
+      .rd_avail_i     (rd_avail),
+      .rd_alloc_idx_i (rd_alloc_idx),
+      .rd_take_o      (rd_take),
+      .wr_avail_i     (wr_avail),
+      .wr_alloc_idx_i (wr_alloc_idx),
+      .wr_take_o      (wr_take),
+      .cmp_line_o     (cmp_line),
+      .rd_match_i     (rd_match),
+      .wr_match_i     (wr_match),
+      .rd_valid_i     (rd_valid),
+      .rd_blk_i       (rd_blk),
+      .rd_done_i      (rd_done),
+      .rd_done_idx_i  (rd_done_idx),
+      .wr_valid_i     (wr_valid),
+      .wr_issued_i    (wr_issued),
+      .wr_host_i      (wr_host),
+      .wr_urgent_i    (wr_urgent),
+      .wr_fwd_zero_i  (wr_fwd_zero),
+      .wr_cov_lo_i    (wr_cov_lo),
+      .wr_cov_hi_i    (wr_cov_hi),
+      .wr_launch_i    (wr_launch),
+      .wr_launch_idx_i(wr_pick_idx),
+      .wr_free_i      (wr_free),
+      .wr_free_idx_i  (wr_free_idx),
+      .row_open_i     (row_open),
+      .row_i          (row),
+      .row_capped_i   (row_capped),
+      .rd_cmt_o       (rd_cmt),
+      .claim_valid_o  (claim_valid),
+      .claim_vec_o    (claim_vec),
+      .claim_widx_o   (claim_widx),
+      .wr_cmt_o       (wr_cmt),
+      .wr_cmt_wline_o (wr_cmt_wline),
+      .merge_rsv_o    (merge_rsv),
+      .urgent_set_o   (urgent_set),
+      .fwd_inc_o      (fwd_inc),
+      .rd_widx_o      (rd_widx),
+      .credit_o       (merge_credit),
+      .credit_part_o  (merge_credit_part)
+  );
+
+  // ==========================================================================
+  // Queues
+  // ==========================================================================
+  svr_msch_rdq u_rdq (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .age_max_i       (csr_msch_cfg_i.age_max),
+      .alloc_take_i    (rd_take),
+      .alloc_avail_o   (rd_avail),
+      .alloc_idx_o     (rd_alloc_idx),
+      .cmp_line_i      (cmp_line),
+      .cmp_match_o     (rd_match),
+      .cmt_i           (rd_cmt),
+      .claim_valid_i   (claim_valid),
+      .claim_vec_i     (claim_vec),
+      .claim_widx_i    (claim_widx),
+      .valid_o         (rd_valid),
+      .blk_o           (rd_blk),
+      .wr_free_valid_i (wr_free),
+      .wr_free_idx_i   (wr_free_idx),
+      .row_upd_valid_i (row_upd_valid),
+      .row_upd_bank_i  (row_upd_bank),
+      .row_upd_row_i   (row_upd_row),
+      .row_upd_capped_i(row_upd_capped),
+      .level_o         (rd_level),
+      .pick_idx_i      (rd_pick_idx),
+      .pick_elig_o     (rd_pick_elig),
+      .pick_ent_o      (rd_pick_ent),
+      .launch_i        (rd_launch),
+      .waiting_o       (rd_waiting),
+      .fwd_valid_o     (fwd_valid),
+      .fwd_idx_o       (fwd_idx),
+      .fwd_widx_o      (fwd_widx),
+      .fwd_take_i      (fwd_take),
+      .meta_rd_en_i    (meta_rd_en),
+      .meta_rd_idx_i   (meta_rd_idx),
+      .meta_rd_data_o  (meta_rd_data),
+      .done_valid_i    (rd_done),
+      .done_idx_i      (rd_done_idx),
+      .done_blk_o      (done_blk),
+      .done_blk_widx_o (done_blk_widx)
+  );
+
+  svr_msch_wrq u_wrq (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .age_max_i       (csr_msch_cfg_i.age_max),
+      .alloc_take_i    (wr_take),
+      .alloc_avail_o   (wr_avail),
+      .alloc_idx_o     (wr_alloc_idx),
+      .cmp_line_i      (cmp_line),
+      .cmp_match_o     (wr_match),
+      .valid_o         (wr_valid),
+      .issued_o        (wr_issued),
+      .host_o          (wr_host),
+      .urgent_o        (wr_urgent),
+      .fwd_zero_o      (wr_fwd_zero),
+      .cov_lo_o        (wr_cov_lo),
+      .cov_hi_o        (wr_cov_hi),
+      .cmt_i           (wr_cmt),
+      .cmt_wline_i     (wr_cmt_wline),
+      .merge_rsv_i     (merge_rsv),
+      .urgent_set_i    (urgent_set),
+      .fwd_inc_i       (fwd_inc),
+      .rd_widx_i       (rd_widx),
+      .rd_cnt_dec_i    (rd_cnt_dec),
+      .rd_cnt_dec_idx_i(rd_cnt_dec_idx),
+      .fwd_dec_i       (fwd_dec),
+      .fwd_dec_idx_i   (fwd_dec_idx),
+      .row_upd_valid_i (row_upd_valid),
+      .row_upd_bank_i  (row_upd_bank),
+      .row_upd_row_i   (row_upd_row),
+      .row_upd_capped_i(row_upd_capped),
+      .level_o         (wr_level),
+      .pick_idx_i      (wr_pick_idx),
+      .pick_ok_o       (wr_pick_ok),
+      .pick_ent_o      (wr_pick_ent),
+      .launch_i        (wr_launch),
+      .wdata_valid_o   (wdata_valid),
+      .wdata_o         (wdata),
+      .pending_o       (wr_pending),
+      .fwd_req_i       (fwd_req),
+      .fwd_req_idx_i   (fwd_widx),
+      .fwd_gnt_o       (fwd_gnt),
+      .fwd_data_valid_o(fwd_data_valid),
+      .fwd_data_o      (fwd_data),
+      .free_i          (wr_free),
+      .free_idx_i      (wr_free_idx),
+      .free_meta_o     (free_meta),
+      .free_host_o     (free_host),
+      .free_part_o     (free_part)
+  );
+
+  // ==========================================================================
+  // Selection
+  // ==========================================================================
+  svr_msch_sel #(
+      .N(RdqDepth)
+  ) u_rd_sel (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .level_i     (rd_level),
+      .taken_i     (rd_launch),
+      .pick_valid_o(rd_pick_valid),
+      .pick_idx_o  (rd_pick_idx),
+      .pick_level_o(rd_pick_level)
+  );
+
+  svr_msch_sel #(
+      .N(WrqDepth)
+  ) u_wr_sel (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .level_i     (wr_level),
+      .taken_i     (wr_launch),
+      .pick_valid_o(wr_pick_valid),
+      .pick_idx_o  (wr_pick_idx),
+      .pick_level_o(wr_pick_level)
+  );
+
+  // ==========================================================================
+  // Issue
+  // ==========================================================================
+  svr_msch_issue u_issue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .wq_high_i       (csr_msch_cfg_i.wq_high),
+      .wq_low_i        (csr_msch_cfg_i.wq_low),
+      .run_max_i       (csr_msch_cfg_i.run_max),
+      .rd_pick_valid_i (rd_pick_valid),
+      .rd_pick_idx_i   (rd_pick_idx),
+      .rd_pick_level_i (rd_pick_level),
+      .rd_pick_elig_i  (rd_pick_elig),
+      .rd_pick_ent_i   (rd_pick_ent),
+      .rd_waiting_i    (rd_waiting),
+      .rd_block_i      (rd_block),
+      .rd_launch_o     (rd_launch),
+      .wr_pick_valid_i (wr_pick_valid),
+      .wr_pick_idx_i   (wr_pick_idx),
+      .wr_pick_level_i (wr_pick_level),
+      .wr_pick_ok_i    (wr_pick_ok),
+      .wr_pick_ent_i   (wr_pick_ent),
+      .wr_pending_i    (wr_pending),
+      .wr_launch_o     (wr_launch),
+      .wdata_valid_i   (wdata_valid),
+      .wdata_i         (wdata),
+      .row_upd_valid_o (row_upd_valid),
+      .row_upd_bank_o  (row_upd_bank),
+      .row_upd_row_o   (row_upd_row),
+      .row_upd_capped_o(row_upd_capped),
+      .row_open_o      (row_open),
+      .row_o           (row),
+      .row_capped_o    (row_capped),
+      .beat_valid_o    (msch_csr_beat_valid_o),
+      .beat_write_o    (msch_csr_beat_write_o),
+      .beat_narrow_o   (msch_csr_beat_narrow_o),
+      .beat_part_o     (msch_csr_beat_part_o),
+      .m_awvalid_o     (m_awvalid_o),
+      .m_awready_i     (m_awready_i),
+      .m_awid_o        (m_awid_o),
+      .m_awaddr_o      (m_awaddr_o),
+      .m_awlen_o       (m_awlen_o),
+      .m_awsize_o      (m_awsize_o),
+      .m_awburst_o     (m_awburst_o),
+      .m_wvalid_o      (m_wvalid_o),
+      .m_wready_i      (m_wready_i),
+      .m_wdata_o       (m_wdata_o),
+      .m_wstrb_o       (m_wstrb_o),
+      .m_wlast_o       (m_wlast_o),
+      .m_arvalid_o     (m_arvalid_o),
+      .m_arready_i     (m_arready_i),
+      .m_arid_o        (m_arid_o),
+      .m_araddr_o      (m_araddr_o),
+      .m_arlen_o       (m_arlen_o),
+      .m_arsize_o      (m_arsize_o),
+      .m_arburst_o     (m_arburst_o)
+  );
+
+  // ==========================================================================
+  // Returns and credits
+  // ==========================================================================
+  svr_msch_ret u_ret (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .m_bvalid_i      (m_bvalid_i),
+      .m_bready_o      (m_bready_o),
+      .m_bid_i         (m_bid_i),
+      .m_bresp_i       (m_bresp_i),
+      .m_rvalid_i      (m_rvalid_i),
+      .m_rready_o      (m_rready_o),
+      .m_rid_i         (m_rid_i),
+      .m_rdata_i       (m_rdata_i),
+      .m_rresp_i       (m_rresp_i),
+      .fwd_valid_i     (fwd_valid),
+      .fwd_idx_i       (fwd_idx),
+      .fwd_widx_i      (fwd_widx),
+      .fwd_req_o       (fwd_req),
+      .fwd_gnt_i       (fwd_gnt),
+      .fwd_data_valid_i(fwd_data_valid),
+      .fwd_data_i      (fwd_data),
+      .rd_block_o      (rd_block),
+      .meta_rd_en_o    (meta_rd_en),
+      .meta_rd_idx_o   (meta_rd_idx),
+      .meta_rd_data_i  (meta_rd_data),
+      .done_valid_o    (rd_done),
+      .done_idx_o      (rd_done_idx),
+      .done_blk_i      (done_blk),
+      .done_blk_widx_i (done_blk_widx),
+      .rd_cnt_dec_o    (rd_cnt_dec),
+      .rd_cnt_dec_idx_o(rd_cnt_dec_idx),
+      .fwd_dec_o       (fwd_dec),
+      .fwd_dec_idx_o   (fwd_dec_idx),
+      .free_o          (wr_free),
+      .free_idx_o      (wr_free_idx),
+      .free_meta_i     (free_meta),
+      .rd_valid_o      (msch_rd_valid_o),
+      .rd_o            (msch_rd_o),
+      .wr_valid_o      (msch_wr_valid_o),
+      .wr_o            (msch_wr_o)
+  );
+
+  assign free_credit = wr_free && free_host;
+
+  svr_msch_credit u_credit (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .merge_i       (merge_credit),
+      .merge_part_i  (merge_credit_part),
+      .free_i        (free_credit),
+      .free_part_i   (free_part),
+      .credit_valid_o(msch_hif_wcredit_valid_o),
+      .credit_part_o (msch_hif_wcredit_part_o)
+  );
+
+endmodule

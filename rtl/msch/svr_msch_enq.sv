@@ -1,0 +1,395 @@
+// ============================================================================
+// svr_msch_enq.sv : client acceptance, address compare and hazard commit
+// ============================================================================
+
+module svr_msch_enq
+  import svr_pkg::*;
+  import svr_msch_pkg::*;
+(
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic [5:0] bank_lsb_i,
+    input logic [5:0] row_lsb_i,
+    input logic [4:0] row_bits_i,
+
+    // clients
+    input  logic       [NumClient-1:0] valid_i,
+    output logic       [NumClient-1:0] ready_o,
+    input  svr_dreq_t  [NumClient-1:0] req_i,
+    input  svr_wdata_t [NumClient-1:0] wdata_i,
+
+    // allocation
+    input  logic [NumClient-1:0]             rd_avail_i,
+    input  logic [NumClient-1:0][RdIdxW-1:0] rd_alloc_idx_i,
+    output logic [NumClient-1:0]             rd_take_o,
+    input  logic [NumClient-1:0]             wr_avail_i,
+    input  logic [NumClient-1:0][WrIdxW-1:0] wr_alloc_idx_i,
+    output logic [NumClient-1:0]             wr_take_o,
+
+    // stage E1 address compare
+    output logic [NumClient-1:0][MemLineW-1:0] cmp_line_o,
+    input  logic [NumClient-1:0][RdqDepth-1:0] rd_match_i,
+    input  logic [NumClient-1:0][WrqDepth-1:0] wr_match_i,
+
+    // queue state seen in stage E2
+    input logic [RdqDepth-1:0]           rd_valid_i,
+    input logic [RdqDepth-1:0]           rd_blk_i,
+    input logic                          rd_done_i,
+    input logic [  RdIdxW-1:0]           rd_done_idx_i,
+    input logic [WrqDepth-1:0]           wr_valid_i,
+    input logic [WrqDepth-1:0]           wr_issued_i,
+    input logic [WrqDepth-1:0]           wr_host_i,
+    input logic [WrqDepth-1:0]           wr_urgent_i,
+    input logic [WrqDepth-1:0]           wr_fwd_zero_i,
+    input logic [WrqDepth-1:0]           wr_cov_lo_i,
+    input logic [WrqDepth-1:0]           wr_cov_hi_i,
+    input logic                          wr_launch_i,
+    input logic [  WrIdxW-1:0]           wr_launch_idx_i,
+    input logic                          wr_free_i,
+    input logic [  WrIdxW-1:0]           wr_free_idx_i,
+    input logic [ NumBank-1:0]           row_open_i,
+    input logic [ NumBank-1:0][RowW-1:0] row_i,
+    input logic [ NumBank-1:0]           row_capped_i,
+
+    // stage E2 commit
+    output svr_msch_rd_cmt_t [NumClient-1:0]               rd_cmt_o,
+    output logic             [NumClient-1:0]               claim_valid_o,
+    output logic             [NumClient-1:0][RdqDepth-1:0] claim_vec_o,
+    output logic             [NumClient-1:0][  WrIdxW-1:0] claim_widx_o,
+    output svr_msch_wr_cmt_t [NumClient-1:0]               wr_cmt_o,
+    output svr_msch_wline_t  [NumClient-1:0]               wr_cmt_wline_o,
+    output logic             [NumClient-1:0]               merge_rsv_o,
+    output logic             [NumClient-1:0]               urgent_set_o,
+    output logic             [NumClient-1:0]               fwd_inc_o,
+    output logic             [NumClient-1:0][  WrIdxW-1:0] rd_widx_o,
+    output logic             [NumClient-1:0]               credit_o,
+    output logic             [NumClient-1:0][   PartW-1:0] credit_part_o
+);
+
+  localparam int unsigned CntW = RdIdxW + 1;
+
+  // ==========================================================================
+  // Stage E0: acceptance
+  // ==========================================================================
+  // Reads wait only for an entry of their own client. A host write always
+  // finds one because it holds a credit, which the checker asserts. Ready is
+  // gated by the reset so that nothing is taken while the unit is held.
+  logic [NumClient-1:0] accept;
+
+  always_comb begin
+    for (int c = 0; c < NumClient; c++) begin
+      ready_o[c]   = rst_ni && (req_i[c].write ? wr_avail_i[c] : rd_avail_i[c]);
+      accept[c]    = valid_i[c] && ready_o[c];
+      rd_take_o[c] = accept[c] && !req_i[c].write;
+      wr_take_o[c] = accept[c] && req_i[c].write;
+    end
+  end
+
+  // ==========================================================================
+  // Stage E1: compare
+  // ==========================================================================
+  logic            [NumClient-1:0]                e1_valid_q;
+  svr_dreq_t       [NumClient-1:0]                e1_req_q;
+  svr_msch_wline_t [NumClient-1:0]                e1_wline_q;
+  logic            [NumClient-1:0][   RdIdxW-1:0] e1_rd_idx_q;
+  logic            [NumClient-1:0][   WrIdxW-1:0] e1_wr_idx_q;
+  logic            [NumClient-1:0][    BankW-1:0] e1_bank;
+  logic            [NumClient-1:0][     RowW-1:0] e1_row;
+  logic            [NumClient-1:0][NumClient-1:0] e1_prev_match;
+  logic            [NumClient-1:0][NumClient-1:0] e1_same_match;
+
+  logic            [NumClient-1:0]                e2_valid_q;
+  svr_dreq_t       [NumClient-1:0]                e2_req_q;
+  svr_msch_wline_t [NumClient-1:0]                e2_wline_q;
+  logic            [NumClient-1:0][   RdIdxW-1:0] e2_rd_idx_q;
+  logic            [NumClient-1:0][   WrIdxW-1:0] e2_wr_idx_q;
+  logic            [NumClient-1:0][    BankW-1:0] e2_bank_q;
+  logic            [NumClient-1:0][     RowW-1:0] e2_row_q;
+  logic            [NumClient-1:0][ RdqDepth-1:0] e2_rd_match_q;
+  logic            [NumClient-1:0][ WrqDepth-1:0] e2_wr_match_q;
+  logic            [NumClient-1:0][NumClient-1:0] e2_prev_match_q;
+  logic            [NumClient-1:0][NumClient-1:0] e2_same_match_q;
+
+  // results of the lanes that committed in the previous cycle
+  logic            [NumClient-1:0]                prev_write_q;
+  logic            [NumClient-1:0][   WrIdxW-1:0] prev_wr_idx_q;
+  logic            [NumClient-1:0][   RdIdxW-1:0] prev_rd_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e1_valid_q <= '0;
+    end else begin
+      e1_valid_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NumClient; c++) begin
+      if (accept[c]) begin
+        e1_req_q[c]    <= req_i[c];
+        e1_wline_q[c]  <= req_i[c].write ? wline_of(req_i[c].narrow, wdata_i[c]) : '0;
+        e1_rd_idx_q[c] <= rd_alloc_idx_i[c];
+        e1_wr_idx_q[c] <= wr_alloc_idx_i[c];
+      end
+    end
+  end
+
+  function automatic svr_msch_wline_t wline_of(input logic narrow, input svr_wdata_t wdata);
+    svr_msch_wline_t wline;
+    wline.data = wdata.data;
+    wline.strb = wdata.strb;
+    if (narrow) begin
+      wline.strb[MemStrbW-1:MemStrbW/2] = '0;
+    end
+    return wline;
+  endfunction
+
+  // bank and row fields of the DRAM byte address
+  always_comb begin
+    for (int c = 0; c < NumClient; c++) begin
+      logic [MemAddrW-1:0] byte_addr;
+      logic [MemAddrW-1:0] row_field;
+      byte_addr  = mem_line_addr(e1_req_q[c].addr[MemAddrW-1:LineOffW]);
+      e1_bank[c] = BankW'(byte_addr >> bank_lsb_i);
+      row_field  = byte_addr >> row_lsb_i;
+      for (int b = 0; b < RowW; b++) begin
+        e1_row[c][b] = row_field[b] && b < int'(row_bits_i);
+      end
+      cmp_line_o[c] = e1_req_q[c].addr[MemAddrW-1:LineOffW];
+    end
+  end
+
+  // older requests still in flight: the lanes in E2, and lower lanes in E1
+  always_comb begin
+    for (int c = 0; c < NumClient; c++) begin
+      for (int o = 0; o < NumClient; o++) begin
+        e1_prev_match[c][o] = e2_valid_q[o]
+            && e2_req_q[o].addr[MemAddrW-1:LineOffW] == cmp_line_o[c];
+        e1_same_match[c][o] = o < c && e1_valid_q[o] && cmp_line_o[o] == cmp_line_o[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e2_valid_q <= '0;
+    end else begin
+      e2_valid_q <= e1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NumClient; c++) begin
+      if (e1_valid_q[c]) begin
+        e2_req_q[c]        <= e1_req_q[c];
+        e2_wline_q[c]      <= e1_wline_q[c];
+        e2_rd_idx_q[c]     <= e1_rd_idx_q[c];
+        e2_wr_idx_q[c]     <= e1_wr_idx_q[c];
+        e2_bank_q[c]       <= e1_bank[c];
+        e2_row_q[c]        <= e1_row[c];
+        e2_rd_match_q[c]   <= rd_match_i[c];
+        e2_wr_match_q[c]   <= wr_match_i[c];
+        e2_prev_match_q[c] <= e1_prev_match[c];
+        e2_same_match_q[c] <= e1_same_match[c];
+      end
+    end
+  end
+
+  // the host RAM read port is held in E2 for a write that may merge
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_rsv_o <= '0;
+    end else begin
+      for (int c = 0; c < NumClient; c++) begin
+        merge_rsv_o[c] <= c == ClientHost && e1_valid_q[c] && e1_req_q[c].write
+            && (|wr_match_i[c] || |e1_prev_match[c] || |e1_same_match[c]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage E2: hazard resolution and commit
+  // ==========================================================================
+  // Lanes resolve in client order, so a higher lane sees the commit of a
+  // lower lane in the same cycle as older.
+  logic [RdqDepth-1:0] rd_done_vec;
+  logic [WrqDepth-1:0] wr_launch_vec;
+  logic [WrqDepth-1:0] wr_free_vec;
+
+  always_comb begin
+    rd_done_vec                    = '0;
+    wr_launch_vec                  = '0;
+    wr_free_vec                    = '0;
+    rd_done_vec[rd_done_idx_i]     = rd_done_i;
+    wr_launch_vec[wr_launch_idx_i] = wr_launch_i;
+    wr_free_vec[wr_free_idx_i]     = wr_free_i;
+  end
+
+  logic [NumClient-1:0]             res_write;
+  logic [NumClient-1:0][WrIdxW-1:0] res_wr_idx;
+  logic [NumClient-1:0]             res_host;
+  logic [NumClient-1:0]             res_cov_lo;
+  logic [NumClient-1:0]             res_cov_hi;
+
+  /* verilator lint_off ALWCOMBORDER */  // a lane reads only the results of lower lanes
+  always_comb begin
+    for (int c = 0; c < NumClient; c++) begin
+      svr_dreq_t                     req;
+      svr_msch_ent_t                 ent;
+      svr_msch_meta_t                meta;
+      logic                          cand;
+      logic                          cand_same;
+      logic           [  WrIdxW-1:0] cand_idx;
+      logic                          cand_live;
+      logic                          cand_issued;
+      logic                          cand_host;
+      logic                          cand_urgent;
+      logic                          cand_fwd_zero;
+      logic                          cand_cov_lo;
+      logic                          cand_cov_hi;
+      logic                          same_write;
+      logic           [RdqDepth-1:0] claims;
+      logic           [    CntW-1:0] rd_cnt;
+      logic                          own_cov_lo;
+      logic                          own_cov_hi;
+      logic                          covered;
+      logic                          merge;
+
+      req = e2_req_q[c];
+      meta = '{tag: req.tag, ctx: req.ctx};
+
+      ent.line = req.addr[MemAddrW-1:LineOffW];
+      ent.narrow = req.narrow;
+      ent.prio = req.prio;
+      ent.part = req.part;
+      ent.bank = e2_bank_q[c];
+      ent.row = e2_row_q[c];
+      // once a run is capped, the other rows of its bank are preferred
+      ent.row_hit = row_open_i[e2_bank_q[c]]
+          && ((row_i[e2_bank_q[c]] == e2_row_q[c]) != row_capped_i[e2_bank_q[c]]);
+
+      // newest write to the line: queued, committed last cycle, or same cycle
+      cand = 1'b0;
+      cand_idx = '0;
+      for (int i = 0; i < WrqDepth; i++) begin
+        if (e2_wr_match_q[c][i] && wr_valid_i[i]) begin
+          cand     = 1'b1;
+          cand_idx = WrIdxW'(i);
+        end
+      end
+      for (int o = 0; o < NumClient; o++) begin
+        if (e2_prev_match_q[c][o] && prev_write_q[o]) begin
+          cand     = 1'b1;
+          cand_idx = prev_wr_idx_q[o];
+        end
+      end
+      cand_same = 1'b0;
+      for (int o = 0; o < NumClient; o++) begin
+        if (o < c && e2_same_match_q[c][o] && res_write[o]) begin
+          cand        = 1'b1;
+          cand_same   = 1'b1;
+          cand_idx    = res_wr_idx[o];
+          cand_host   = res_host[o];
+          cand_cov_lo = res_cov_lo[o];
+          cand_cov_hi = res_cov_hi[o];
+        end
+      end
+      if (!cand_same) begin
+        cand_host   = wr_host_i[cand_idx];
+        cand_cov_lo = wr_cov_lo_i[cand_idx];
+        cand_cov_hi = wr_cov_hi_i[cand_idx];
+      end
+      cand_live     = cand && (cand_same || !wr_free_vec[cand_idx]);
+      cand_issued   = !cand_same && (wr_issued_i[cand_idx] || wr_launch_vec[cand_idx]);
+      cand_urgent   = !cand_same && wr_urgent_i[cand_idx];
+      cand_fwd_zero = cand_same || wr_fwd_zero_i[cand_idx];
+
+      // older reads of the line that no queued write waits for yet
+      claims        = e2_rd_match_q[c] & rd_valid_i & ~rd_blk_i & ~rd_done_vec;
+      for (int o = 0; o < NumClient; o++) begin
+        if (e2_prev_match_q[c][o] && !prev_write_q[o]
+            && rd_valid_i[prev_rd_idx_q[o]] && !rd_blk_i[prev_rd_idx_q[o]]
+            && !rd_done_vec[prev_rd_idx_q[o]]) begin
+          claims[prev_rd_idx_q[o]] = 1'b1;
+        end
+      end
+      same_write = 1'b0;
+      for (int o = 0; o < NumClient; o++) begin
+        if (o < c && e2_same_match_q[c][o]) begin
+          if (res_write[o]) begin
+            same_write = 1'b1;
+            claims     = '0;
+          end else begin
+            claims[e2_rd_idx_q[o]] = 1'b1;
+          end
+        end
+      end
+      rd_cnt = CntW'($countones(claims));
+
+      own_cov_lo = &e2_wline_q[c].strb[MemStrbW/2-1:0];
+      own_cov_hi = &e2_wline_q[c].strb[MemStrbW-1:MemStrbW/2] && !req.narrow;
+      covered = cand_cov_lo && (req.narrow || cand_cov_hi);
+
+      merge = c == ClientHost && merge_rsv_o[c] && req.write && cand_live && cand_host
+          && !cand_issued && !cand_urgent && cand_fwd_zero && rd_cnt == '0 && !same_write;
+
+      // read commit
+      rd_cmt_o[c] = '0;
+      rd_cmt_o[c].valid = e2_valid_q[c] && !req.write;
+      rd_cmt_o[c].idx = e2_rd_idx_q[c];
+      rd_cmt_o[c].ent = ent;
+      rd_cmt_o[c].meta = meta;
+      rd_cmt_o[c].wait_wr = cand_live && (cand_issued || !covered);
+      rd_cmt_o[c].fwd = cand_live && !cand_issued && covered;
+      rd_cmt_o[c].wr_idx = cand_idx;
+      urgent_set_o[c] = rd_cmt_o[c].valid && cand_live && !cand_issued && !covered;
+      fwd_inc_o[c] = rd_cmt_o[c].valid && rd_cmt_o[c].fwd;
+      rd_widx_o[c] = cand_idx;
+
+      // write commit
+      wr_cmt_o[c] = '0;
+      wr_cmt_o[c].valid = e2_valid_q[c] && req.write;
+      wr_cmt_o[c].merge = merge;
+      wr_cmt_o[c].idx = merge ? cand_idx : e2_wr_idx_q[c];
+      wr_cmt_o[c].own_idx = e2_wr_idx_q[c];
+      wr_cmt_o[c].ent = ent;
+      wr_cmt_o[c].meta = meta;
+      wr_cmt_o[c].host = c == ClientHost;
+      wr_cmt_o[c].wait_wr = cand_live;
+      wr_cmt_o[c].wait_idx = cand_idx;
+      wr_cmt_o[c].rd_cnt = rd_cnt;
+      wr_cmt_o[c].cov_lo = own_cov_lo;
+      wr_cmt_o[c].cov_hi = own_cov_hi;
+      wr_cmt_wline_o[c] = e2_wline_q[c];
+
+      claim_valid_o[c] = wr_cmt_o[c].valid && !merge;
+      claim_vec_o[c] = claims;
+      claim_widx_o[c] = e2_wr_idx_q[c];
+
+      credit_o[c] = wr_cmt_o[c].valid && merge;
+      credit_part_o[c] = req.part;
+
+      res_write[c] = wr_cmt_o[c].valid;
+      res_wr_idx[c] = wr_cmt_o[c].idx;
+      res_host[c] = merge ? cand_host : c == ClientHost;
+      res_cov_lo[c] = merge ? cand_cov_lo || own_cov_lo : own_cov_lo;
+      res_cov_hi[c] = merge ? cand_cov_hi || own_cov_hi : own_cov_hi;
+    end
+  end
+  /* verilator lint_on ALWCOMBORDER */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_write_q  <= '0;
+      prev_wr_idx_q <= '0;
+      prev_rd_idx_q <= '0;
+    end else begin
+      for (int c = 0; c < NumClient; c++) begin
+        prev_write_q[c]  <= res_write[c];
+        prev_wr_idx_q[c] <= res_wr_idx[c];
+        prev_rd_idx_q[c] <= e2_rd_idx_q[c];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,282 @@
+// ============================================================================
+// svr_msch_issue.sv : launch choice, open rows and AXI request channels
+// ============================================================================
+
+module svr_msch_issue
+  import svr_pkg::*;
+  import svr_msch_pkg::*;
+(
+    input logic            clk_i,
+    input logic            rst_ni,
+    input logic [     6:0] wq_high_i,
+    input logic [     6:0] wq_low_i,
+    input logic [RunW-1:0] run_max_i,
+
+    // read candidate
+    input  logic                       rd_pick_valid_i,
+    input  logic          [RdIdxW-1:0] rd_pick_idx_i,
+    input  logic          [LevelW-1:0] rd_pick_level_i,
+    input  logic                       rd_pick_elig_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // priority and row hit were used by the select
+    input  svr_msch_ent_t              rd_pick_ent_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                       rd_waiting_i,
+    input  logic                       rd_block_i,
+    output logic                       rd_launch_o,
+
+    // write candidate
+    input  logic                         wr_pick_valid_i,
+    input  logic            [WrIdxW-1:0] wr_pick_idx_i,
+    input  logic            [LevelW-1:0] wr_pick_level_i,
+    input  logic                         wr_pick_ok_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // priority and row hit were used by the select
+    input  svr_msch_ent_t                wr_pick_ent_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic            [  WrIdxW:0] wr_pending_i,
+    output logic                         wr_launch_o,
+    input  logic                         wdata_valid_i,
+    input  svr_msch_wline_t              wdata_i,
+
+    // open rows
+    output logic                         row_upd_valid_o,
+    output logic [  BankW-1:0]           row_upd_bank_o,
+    output logic [   RowW-1:0]           row_upd_row_o,
+    output logic                         row_upd_capped_o,
+    output logic [NumBank-1:0]           row_open_o,
+    output logic [NumBank-1:0][RowW-1:0] row_o,
+    output logic [NumBank-1:0]           row_capped_o,
+
+    // issued beats
+    output logic             beat_valid_o,
+    output logic             beat_write_o,
+    output logic             beat_narrow_o,
+    output logic [PartW-1:0] beat_part_o,
+
+    // AXI4 request channels
+    output logic                m_awvalid_o,
+    input  logic                m_awready_i,
+    output logic [ MemWidW-1:0] m_awid_o,
+    output logic [MemAddrW-1:0] m_awaddr_o,
+    output logic [         7:0] m_awlen_o,
+    output logic [         2:0] m_awsize_o,
+    output logic [         1:0] m_awburst_o,
+    output logic                m_wvalid_o,
+    input  logic                m_wready_i,
+    output logic [MemDataW-1:0] m_wdata_o,
+    output logic [MemStrbW-1:0] m_wstrb_o,
+    output logic                m_wlast_o,
+    output logic                m_arvalid_o,
+    input  logic                m_arready_i,
+    output logic [ MemRidW-1:0] m_arid_o,
+    output logic [MemAddrW-1:0] m_araddr_o,
+    output logic [         7:0] m_arlen_o,
+    output logic [         2:0] m_arsize_o,
+    output logic [         1:0] m_arburst_o
+);
+
+  localparam int unsigned WFifoDepth = 4;
+  localparam int unsigned WCountW = $clog2(WFifoDepth + 1);
+  localparam int unsigned AheadW = 4;
+  localparam logic [2:0] SizeNarrow = 3'd5;
+  localparam logic [2:0] SizeLine = 3'd6;
+  localparam logic [1:0] BurstIncr = 2'b01;
+
+  // ==========================================================================
+  // Write drain
+  // ==========================================================================
+  logic drain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q <= 1'b0;
+    end else if (!drain_q && wr_pending_i >= wq_high_i) begin
+      drain_q <= 1'b1;
+    end else if (drain_q && wr_pending_i <= wq_low_i) begin
+      drain_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Launch choice
+  // ==========================================================================
+  // One command per cycle. An urgent write goes first, then an old read,
+  // then an old write, then writes while draining, then reads.
+  logic               ar_free;
+  logic               aw_free;
+  logic               w_room;
+  logic               rd_old;
+  logic               wr_urgent;
+  logic               wr_old;
+  logic               rd_can;
+  logic               wr_can;
+  logic [WCountW-1:0] w_count;
+
+  assign ar_free = !m_arvalid_o || m_arready_i;
+  assign aw_free = !m_awvalid_o || m_awready_i;
+  assign w_room = int'(w_count) + int'(wdata_valid_i) < WFifoDepth;
+  assign rd_old = rd_pick_level_i == LevelW'(LvlOld);
+  assign wr_urgent = wr_pick_level_i == LevelW'(LvlUrgent);
+  assign wr_old = wr_pick_level_i == LevelW'(LvlOld);
+
+  assign rd_can = rd_pick_valid_i && rd_pick_elig_i && ar_free && !rd_block_i;
+  assign wr_can = wr_pick_valid_i && wr_pick_ok_i && aw_free && w_room
+      && (wr_urgent || wr_old || drain_q || !rd_waiting_i);
+
+  assign wr_launch_o = wr_can && (wr_urgent || !rd_can || (!rd_old && (wr_old || drain_q)));
+  assign rd_launch_o = rd_can && !wr_launch_o;
+
+  // ==========================================================================
+  // Open-row table and runs
+  // ==========================================================================
+  logic [NumBank-1:0]           open_q;
+  logic [NumBank-1:0][RowW-1:0] row_q;
+  logic [NumBank-1:0][RunW-1:0] run_q;
+  logic [  BankW-1:0]           launch_bank;
+  logic [   RowW-1:0]           launch_row;
+  logic                         launch_narrow;
+  logic [  PartW-1:0]           launch_part;
+  logic [   RunW-1:0]           run_next;
+
+  assign launch_bank = wr_launch_o ? wr_pick_ent_i.bank : rd_pick_ent_i.bank;
+  assign launch_row = wr_launch_o ? wr_pick_ent_i.row : rd_pick_ent_i.row;
+  assign launch_narrow = wr_launch_o ? wr_pick_ent_i.narrow : rd_pick_ent_i.narrow;
+  assign launch_part = wr_launch_o ? wr_pick_ent_i.part : rd_pick_ent_i.part;
+  assign run_next = (open_q[launch_bank] && row_q[launch_bank] == launch_row)
+      ? (run_q[launch_bank] == '1 ? run_q[launch_bank] : run_q[launch_bank] + 1'b1)
+      : RunW'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q           <= '0;
+      row_q            <= '0;
+      run_q            <= '0;
+      row_upd_valid_o  <= 1'b0;
+      row_upd_bank_o   <= '0;
+      row_upd_row_o    <= '0;
+      row_upd_capped_o <= 1'b0;
+    end else begin
+      row_upd_valid_o <= rd_launch_o || wr_launch_o;
+      if (rd_launch_o || wr_launch_o) begin
+        open_q[launch_bank] <= 1'b1;
+        row_q[launch_bank]  <= launch_row;
+        run_q[launch_bank]  <= run_next;
+        row_upd_bank_o      <= launch_bank;
+        row_upd_row_o       <= launch_row;
+        row_upd_capped_o    <= run_next >= run_max_i;
+      end
+    end
+  end
+
+  assign row_open_o = open_q;
+  assign row_o      = row_q;
+
+  always_comb begin
+    for (int b = 0; b < NumBank; b++) begin
+      row_capped_o[b] = run_q[b] >= run_max_i;
+    end
+  end
+
+  // ==========================================================================
+  // AR and AW registers
+  // ==========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_arvalid_o <= 1'b0;
+      m_arid_o    <= '0;
+      m_araddr_o  <= '0;
+      m_arsize_o  <= SizeLine;
+      m_awvalid_o <= 1'b0;
+      m_awid_o    <= '0;
+      m_awaddr_o  <= '0;
+      m_awsize_o  <= SizeLine;
+    end else begin
+      if (rd_launch_o) begin
+        m_arvalid_o <= 1'b1;
+        m_arid_o    <= rd_pick_idx_i;
+        m_araddr_o  <= mem_line_addr(rd_pick_ent_i.line);
+        m_arsize_o  <= rd_pick_ent_i.narrow ? SizeNarrow : SizeLine;
+      end else if (m_arready_i) begin
+        m_arvalid_o <= 1'b0;
+      end
+      if (wr_launch_o) begin
+        m_awvalid_o <= 1'b1;
+        m_awid_o    <= wr_pick_idx_i;
+        m_awaddr_o  <= mem_line_addr(wr_pick_ent_i.line);
+        m_awsize_o  <= wr_pick_ent_i.narrow ? SizeNarrow : SizeLine;
+      end else if (m_awready_i) begin
+        m_awvalid_o <= 1'b0;
+      end
+    end
+  end
+
+  assign m_arlen_o   = '0;
+  assign m_arburst_o = BurstIncr;
+  assign m_awlen_o   = '0;
+  assign m_awburst_o = BurstIncr;
+
+  // ==========================================================================
+  // W channel
+  // ==========================================================================
+  // W leaves only after its AW was accepted in an earlier cycle, so WVALID
+  // never depends on AWREADY.
+  /* verilator lint_off UNUSEDSIGNAL */  // room is reserved at launch, the checker asserts it
+  logic                         w_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [AheadW-1:0] ahead_q;
+  logic                         w_out_valid;
+  logic                         w_go;
+  svr_msch_wline_t              w_out;
+  logic                         aw_fire;
+  logic                         w_fire;
+
+  svr_fifo #(
+      .Width(WLineW),
+      .Depth(WFifoDepth)
+  ) u_w_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (wdata_valid_i),
+      .in_ready_o (w_in_ready),
+      .in_data_i  (wdata_i),
+      .out_valid_o(w_out_valid),
+      .out_ready_i(m_wready_i && w_go),
+      .out_data_o (w_out),
+      .count_o    (w_count)
+  );
+
+  assign w_go       = ahead_q != '0;
+  assign m_wvalid_o = w_out_valid && w_go;
+  assign m_wdata_o  = w_out.data;
+  assign m_wstrb_o  = w_out.strb;
+  assign m_wlast_o  = 1'b1;
+  assign aw_fire    = m_awvalid_o && m_awready_i;
+  assign w_fire     = m_wvalid_o && m_wready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q <= '0;
+    end else if (aw_fire && !w_fire) begin
+      ahead_q <= ahead_q + 1'b1;
+    end else if (w_fire && !aw_fire) begin
+      ahead_q <= ahead_q - 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Beat count
+  // ==========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_o  <= 1'b0;
+      beat_write_o  <= 1'b0;
+      beat_narrow_o <= 1'b0;
+      beat_part_o   <= '0;
+    end else begin
+      beat_valid_o  <= rd_launch_o || wr_launch_o;
+      beat_write_o  <= wr_launch_o;
+      beat_narrow_o <= launch_narrow;
+      beat_part_o   <= launch_part;
+    end
+  end
+
+endmodule

@@ -1,0 +1,302 @@
+// ============================================================================
+// svr_msch_rdq.sv : read queue entries, hazard state and allocators
+// ============================================================================
+
+module svr_msch_rdq
+  import svr_pkg::*;
+  import svr_msch_pkg::*;
+(
+    input logic            clk_i,
+    input logic            rst_ni,
+    input logic [AgeW-1:0] age_max_i,
+
+    // allocation
+    input  logic [NumClient-1:0]             alloc_take_i,
+    output logic [NumClient-1:0]             alloc_avail_o,
+    output logic [NumClient-1:0][RdIdxW-1:0] alloc_idx_o,
+
+    // address compare for the lanes in stage E1
+    input  logic [NumClient-1:0][MemLineW-1:0] cmp_line_i,
+    output logic [NumClient-1:0][RdqDepth-1:0] cmp_match_o,
+
+    // commit from stage E2
+    input  svr_msch_rd_cmt_t [NumClient-1:0]               cmt_i,
+    input  logic             [NumClient-1:0]               claim_valid_i,
+    input  logic             [NumClient-1:0][RdqDepth-1:0] claim_vec_i,
+    input  logic             [NumClient-1:0][  WrIdxW-1:0] claim_widx_i,
+    output logic             [ RdqDepth-1:0]               valid_o,
+    output logic             [ RdqDepth-1:0]               blk_o,
+
+    // write completions wake waiting reads
+    input logic              wr_free_valid_i,
+    input logic [WrIdxW-1:0] wr_free_idx_i,
+
+    // open-row update from the launch stage
+    input logic             row_upd_valid_i,
+    input logic [BankW-1:0] row_upd_bank_i,
+    input logic [ RowW-1:0] row_upd_row_i,
+    input logic             row_upd_capped_i,
+
+    // selection and launch
+    output logic          [NumLevel-1:0][RdqDepth-1:0] level_o,
+    input  logic          [  RdIdxW-1:0]               pick_idx_i,
+    output logic                                       pick_elig_o,
+    output svr_msch_ent_t                              pick_ent_o,
+    input  logic                                       launch_i,
+    output logic                                       waiting_o,
+
+    // forwarding
+    output logic              fwd_valid_o,
+    output logic [RdIdxW-1:0] fwd_idx_o,
+    output logic [WrIdxW-1:0] fwd_widx_o,
+    input  logic              fwd_take_i,
+
+    // completion and tag lookup
+    input  logic                        meta_rd_en_i,
+    input  logic           [RdIdxW-1:0] meta_rd_idx_i,
+    output svr_msch_meta_t              meta_rd_data_o,
+    input  logic                        done_valid_i,
+    input  logic           [RdIdxW-1:0] done_idx_i,
+    output logic                        done_blk_o,
+    output logic           [WrIdxW-1:0] done_blk_widx_o
+);
+
+  // ==========================================================================
+  // Entry state
+  // ==========================================================================
+  logic          [RdqDepth-1:0]             valid_q;
+  logic          [RdqDepth-1:0]             issued_q;
+  logic          [RdqDepth-1:0]             wait_q;
+  logic          [RdqDepth-1:0]             fwd_q;
+  logic          [RdqDepth-1:0]             blk_q;
+  logic          [RdqDepth-1:0]             old_q;
+  logic          [RdqDepth-1:0][WrIdxW-1:0] widx_q;
+  logic          [RdqDepth-1:0][WrIdxW-1:0] blk_widx_q;
+  logic          [RdqDepth-1:0][  AgeW-1:0] age_q;
+  svr_msch_ent_t [RdqDepth-1:0]             ent_q;
+
+  logic          [RdqDepth-1:0]             done_vec;
+  logic          [RdqDepth-1:0]             launch_vec;
+  logic          [RdqDepth-1:0]             fwd_take_vec;
+  logic          [RdqDepth-1:0]             elig;
+  logic          [RdqDepth-1:0]             claim_any;
+
+  always_comb begin
+    done_vec                = '0;
+    launch_vec              = '0;
+    fwd_take_vec            = '0;
+    done_vec[done_idx_i]    = done_valid_i;
+    launch_vec[pick_idx_i]  = launch_i;
+    fwd_take_vec[fwd_idx_o] = fwd_take_i && fwd_valid_o;
+  end
+
+  always_comb begin
+    claim_any = '0;
+    for (int c = 0; c < NumClient; c++) begin
+      claim_any |= claim_valid_i[c] ? claim_vec_i[c] : '0;
+    end
+  end
+
+  assign valid_o = valid_q;
+  assign blk_o   = blk_q;
+
+  // ==========================================================================
+  // Allocators, one per client range
+  // ==========================================================================
+  for (genvar c = 0; c < NumClient; c++) begin : g_alloc
+    logic [RdIdxW-1:0] local_idx;
+    logic [RdSize[c]-1:0] release_vec;
+
+    assign release_vec = done_vec[RdBase[c]+:RdSize[c]];
+
+    svr_msch_alloc #(
+        .Size(RdSize[c])
+    ) u_alloc (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .take_i   (alloc_take_i[c]),
+        .release_i(release_vec),
+        .avail_o  (alloc_avail_o[c]),
+        .idx_o    (local_idx[$clog2(RdSize[c])-1:0])
+    );
+
+    if ($clog2(RdSize[c]) < RdIdxW) begin : g_pad
+      assign local_idx[RdIdxW-1:$clog2(RdSize[c])] = '0;
+    end
+    assign alloc_idx_o[c] = RdIdxW'(RdBase[c]) + local_idx;
+  end
+
+  // ==========================================================================
+  // Address compare
+  // ==========================================================================
+  always_comb begin
+    for (int c = 0; c < NumClient; c++) begin
+      for (int i = 0; i < RdqDepth; i++) begin
+        cmp_match_o[c][i] = valid_q[i] && ent_q[i].line == cmp_line_i[c];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Entry updates
+  // ==========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q    <= '0;
+      issued_q   <= '0;
+      wait_q     <= '0;
+      fwd_q      <= '0;
+      blk_q      <= '0;
+      old_q      <= '0;
+      widx_q     <= '0;
+      blk_widx_q <= '0;
+      age_q      <= '0;
+      ent_q      <= '0;
+    end else begin
+      for (int i = 0; i < RdqDepth; i++) begin
+        // age
+        if (valid_q[i] && !issued_q[i] && age_q[i] != '1) begin
+          age_q[i] <= age_q[i] + 1'b1;
+        end
+        old_q[i] <= valid_q[i] && !issued_q[i] && age_q[i] >= age_max_i;
+
+        // open rows
+        if (row_upd_valid_i && ent_q[i].bank == row_upd_bank_i) begin
+          ent_q[i].row_hit <= (ent_q[i].row == row_upd_row_i) != row_upd_capped_i;
+        end
+
+        // wake on the BRESP of the write waited for
+        if (wr_free_valid_i && wait_q[i] && widx_q[i] == wr_free_idx_i) begin
+          wait_q[i] <= 1'b0;
+        end
+
+        // a later write to the line waits for this read
+        for (int c = 0; c < NumClient; c++) begin
+          if (claim_valid_i[c] && claim_vec_i[c][i]) begin
+            blk_q[i]      <= 1'b1;
+            blk_widx_q[i] <= claim_widx_i[c];
+          end
+        end
+
+        if (launch_vec[i] || fwd_take_vec[i]) begin
+          issued_q[i] <= 1'b1;
+        end
+
+        if (done_vec[i]) begin
+          valid_q[i] <= 1'b0;
+        end
+      end
+
+      // new entries
+      for (int c = 0; c < NumClient; c++) begin
+        if (cmt_i[c].valid) begin
+          valid_q[cmt_i[c].idx]  <= 1'b1;
+          issued_q[cmt_i[c].idx] <= 1'b0;
+          wait_q[cmt_i[c].idx]   <= cmt_i[c].wait_wr;
+          fwd_q[cmt_i[c].idx]    <= cmt_i[c].fwd;
+          widx_q[cmt_i[c].idx]   <= cmt_i[c].wr_idx;
+          age_q[cmt_i[c].idx]    <= '0;
+          old_q[cmt_i[c].idx]    <= 1'b0;
+          ent_q[cmt_i[c].idx]    <= cmt_i[c].ent;
+          blk_q[cmt_i[c].idx]    <= claim_any[cmt_i[c].idx];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Tag and context store
+  // ==========================================================================
+  logic           [NumClient-1:0] meta_sel_q;
+  svr_msch_meta_t [NumClient-1:0] meta_rd_data;
+
+  for (genvar c = 0; c < NumClient; c++) begin : g_meta
+    localparam int unsigned Words = ram_words(RdSize[c]);
+    localparam int unsigned AddrW = $clog2(Words);
+
+    logic             in_range_wr;
+    logic             in_range_rd;
+    logic [AddrW-1:0] wr_addr;
+    logic [AddrW-1:0] rd_addr;
+
+    assign in_range_rd = in_range(int'(meta_rd_idx_i), RdBase[c], RdSize[c]);
+    assign in_range_wr = cmt_i[c].valid;
+    assign wr_addr = AddrW'(cmt_i[c].idx - RdIdxW'(RdBase[c]));
+    assign rd_addr = AddrW'(meta_rd_idx_i - RdIdxW'(RdBase[c]));
+
+    svr_ram_1r1w #(
+        .Words(Words),
+        .Width(MetaW)
+    ) u_meta_ram (
+        .clk_i    (clk_i),
+        .rd_en_i  (meta_rd_en_i && in_range_rd),
+        .rd_addr_i(rd_addr),
+        .rd_data_o(meta_rd_data[c]),
+        .wr_en_i  (in_range_wr),
+        .wr_addr_i(wr_addr),
+        .wr_data_i(cmt_i[c].meta)
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        meta_sel_q[c] <= 1'b0;
+      end else if (meta_rd_en_i) begin
+        meta_sel_q[c] <= in_range_rd;
+      end
+    end
+  end
+
+  always_comb begin
+    meta_rd_data_o = '0;
+    for (int c = 0; c < NumClient; c++) begin
+      if (meta_sel_q[c]) begin
+        meta_rd_data_o = meta_rd_data[c];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Selection levels
+  // ==========================================================================
+  assign elig = valid_q & ~issued_q & ~wait_q & ~fwd_q;
+
+  always_comb begin
+    level_o = '0;
+    for (int i = 0; i < RdqDepth; i++) begin
+      if (elig[i]) begin
+        if (old_q[i]) begin
+          level_o[LvlOld][i] = 1'b1;
+        end else begin
+          unique case (ent_q[i].prio)
+            PrioShare:  level_o[ent_q[i].row_hit ? LvlShareHit : LvlShare][i] = 1'b1;
+            PrioExcess: level_o[ent_q[i].row_hit ? LvlExcessHit : LvlExcess][i] = 1'b1;
+            default:    level_o[ent_q[i].row_hit ? LvlBgHit : LvlBg][i] = 1'b1;
+          endcase
+        end
+      end
+    end
+  end
+
+  assign pick_elig_o = elig[pick_idx_i];
+  assign pick_ent_o  = ent_q[pick_idx_i];
+  assign waiting_o   = |(valid_q & ~issued_q & ~fwd_q);
+
+  // ==========================================================================
+  // Forwarding pick
+  // ==========================================================================
+  always_comb begin
+    fwd_valid_o = 1'b0;
+    fwd_idx_o   = '0;
+    for (int i = RdqDepth - 1; i >= 0; i--) begin
+      if (valid_q[i] && fwd_q[i] && !issued_q[i]) begin
+        fwd_valid_o = 1'b1;
+        fwd_idx_o   = RdIdxW'(i);
+      end
+    end
+  end
+
+  assign fwd_widx_o      = widx_q[fwd_idx_o];
+  assign done_blk_o      = blk_q[done_idx_i];
+  assign done_blk_widx_o = blk_widx_q[done_idx_i];
+
+endmodule
