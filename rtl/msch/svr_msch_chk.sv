@@ -109,7 +109,7 @@ module svr_msch_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) m_wvalid_o |-> m_wlast_o);
 
   a_resp_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) m_rready_o && m_bready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> (m_rready_o && m_bready_o));
 
   a_w_fifo_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_fifo_push |-> w_fifo_ready);

@@ -57,8 +57,19 @@ module svr_msch_ret
 
   localparam int unsigned WaitW = $clog2(FwdWaitMax + 1);
 
-  assign m_rready_o = 1'b1;
-  assign m_bready_o = 1'b1;
+  // Response readies are high from the first cycle out of reset and low in it
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign m_rready_o = live_q;
+  assign m_bready_o = live_q;
 
   // ==========================================================================
   // Response inputs
@@ -76,8 +87,8 @@ module svr_msch_ret
       r_valid_q <= 1'b0;
       b_valid_q <= 1'b0;
     end else begin
-      r_valid_q <= m_rvalid_i;
-      b_valid_q <= m_bvalid_i;
+      r_valid_q <= m_rvalid_i && live_q;
+      b_valid_q <= m_bvalid_i && live_q;
     end
   end
 
