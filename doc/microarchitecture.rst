@@ -426,8 +426,10 @@ write-back errors, poison, page clear, walk.
   modify slot applies it.
 - Poison: an ``msch_wr`` error with source ``SrcHostWr`` is queued (64
   entries, more than the 56 host writes that can be outstanding). With
-  ``managed`` set, the descriptor's poison bit is set, fetching the
-  descriptor if needed. Either way ``ErrHostWr`` is logged.
+  ``managed`` set, the descriptor's poison bit is set. A poison that misses
+  only starts the fetch and is retried until it hits, so a failed fetch
+  does not lose it. ``ErrHostWr`` is logged once, when the poison is
+  applied, or at once without ``managed``.
 
 The following table lists the logged errors. Only one is logged per cycle.
 

@@ -300,8 +300,11 @@ module tb_lcmp;
   // ==========================================================================
   // Sequence
   // ==========================================================================
+  int unsigned seed_mix;
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "lcmp_directed";
+    if (!$value$plusargs("seed=%d", seed_mix)) seed_mix = 0;
     cycle      = 0;
     errors     = 0;
     checked    = 0;
@@ -324,20 +327,20 @@ module tb_lcmp;
         add_random(200);
       end
       "lcmp_random": begin
-        void'($urandom(32'h1c0));
+        void'($urandom(seed_mix ^ 32'h1c0));
         in_rate    = 70;
         ready_rate = 70;
         add_boundaries();
         add_random(20000);
       end
       "lcmp_reset": begin
-        void'($urandom(32'h3c5));
+        void'($urandom(seed_mix ^ 32'h3c5));
         in_rate    = 100;
         ready_rate = 80;
         add_random(3000);
       end
       "lcmp_backpressure": begin
-        void'($urandom(32'h2b7));
+        void'($urandom(seed_mix ^ 32'h2b7));
         in_rate    = 100;
         ready_rate = 60;
         add_random(20000);

@@ -714,6 +714,30 @@ module tb_ldec;
       end
     endfunction
 
+    // Home slots at every descriptor class, including classes 4, 6 and 7 that
+    // no host write produces and the reserved classes, read from DRAM as found
+    function automatic void scenario_home_classes();
+      int         pg;
+      int         layout;
+      bit [511:0] line;
+      bit [511:0] stored;
+      pg = add_flat_page(KindHome);
+      for (int idx = 0; idx < 64; idx++) begin
+        layout = idx % 16;
+        pages[pg].desc.cls[idx] = 4'(layout);
+        if (layout >= 1 && layout <= 8) begin
+          line = line_of_class(fit_class(layout));
+          if (svr_dpi_stored_form(layout, line, stored) != 0) fail("stored form does not fit");
+          preload = 1'b1;
+          put_line_at(home_byte(pages[pg], idx), stored, '1, 8 * layout);
+          preload = 1'b0;
+          image[pg][idx] = line;
+        end
+      end
+      read_page(pg);
+      read_page(pg);
+    endfunction
+
     // Compressed tier: every prefix-sum pattern, and every (layout, new class) pair
     function automatic void scenario_packed();
       int pg;
@@ -1346,8 +1370,11 @@ module tb_ldec;
   // ==========================================================================
   // Sequence
   // ==========================================================================
+  int unsigned seed_mix;
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "ldec_home";
+    if (!$value$plusargs("seed=%d", seed_mix)) seed_mix = 0;
     trace         = $test$plusargs("trace");
     cycle         = 0;
     mop_rate      = 100;
@@ -1364,30 +1391,35 @@ module tb_ldec;
 
     unique case (test_name)
       "ldec_home": begin
-        void'($urandom(32'h1001));
+        void'($urandom(seed_mix ^ 32'h1001));
         env.scenario_home();
       end
+      "ldec_home_classes": begin
+        void'($urandom(seed_mix ^ 32'h1008));
+        ready_rate = 60;
+        env.scenario_home_classes();
+      end
       "ldec_packed": begin
-        void'($urandom(32'h1002));
+        void'($urandom(seed_mix ^ 32'h1002));
         ready_rate = 80;
         env.scenario_packed();
         env.scenario_pairs();
       end
       "ldec_flat": begin
-        void'($urandom(32'h1003));
+        void'($urandom(seed_mix ^ 32'h1003));
         ready_rate = 70;
         mop_rate   = 80;
         env.scenario_flat();
       end
       "ldec_errors": begin
-        void'($urandom(32'h1004));
+        void'($urandom(seed_mix ^ 32'h1004));
         rtn_err_rate = 30;
         ready_rate   = 80;
         env.scenario_errors();
         env.scenario_decode();
       end
       "ldec_random": begin
-        void'($urandom(32'h1005));
+        void'($urandom(seed_mix ^ 32'h1005));
         ready_rate   = 60;
         mop_rate     = 90;
         rtn_err_rate = 5;
@@ -1397,7 +1429,7 @@ module tb_ldec;
         env.scenario_pairs();
       end
       "ldec_reset": begin
-        void'($urandom(32'h1007));
+        void'($urandom(seed_mix ^ 32'h1007));
         ready_rate = 70;
         lat_max    = 60;
         env.scenario_reads();
@@ -1412,7 +1444,7 @@ module tb_ldec;
       end
       "ldec_stream": begin
         // returns back to back, local completions only in the gaps
-        void'($urandom(32'h1006));
+        void'($urandom(seed_mix ^ 32'h1006));
         lat_min = 30;
         lat_max = 30;
         env.scenario_burst();

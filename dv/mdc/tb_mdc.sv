@@ -92,7 +92,8 @@ module tb_mdc;
   int unsigned seed;
 
   task automatic fail(input string why);
-    $display("state: ops %0d drv %0d pend %0d outputs %0d fills %0d wbs %0d", ops.size(), drv_q.size(), pend_q.size(), outputs, fills_total, wbs_total);
+    $display("state: ops %0d drv %0d pend %0d nacked %0d outputs %0d fills %0d wbs %0d", ops.size(),
+             drv_q.size(), pend_q.size(), nack_q.size(), outputs, fills_total, wbs_total);
     $display("TEST FAILED: %s: %s (cycle %0d)", test_name, why, cycle);
     $fatal(1, "%s", why);
   endtask
@@ -284,6 +285,8 @@ module tb_mdc;
   svr_err_t     err_log[$];
   int unsigned  out_cycle[int];
   bit           trk_busy[int];
+  bit           poison_due[logic [MemLineW-1:0]];
+  bit           undefined_line[logic [MemLineW-1:0]];
 
   function automatic bit managed(input svr_cop_t c);
     return c.lop.mode == ModeCip;
@@ -337,7 +340,21 @@ module tb_mdc;
         fail($sformatf("tracker %0d out of order on descriptor %h", t, c.lop.desc_line));
       end
       void'(dq[c.lop.desc_line].pop_front());
+      // a page cleared under its own traffic has no defined content
+      if (undefined_line.exists(c.lop.desc_line)) begin
+        ops.delete(t);
+        trk_busy.delete(t);
+        out_cycle[t] = cycle;
+        outputs++;
+        return;
+      end
       d = model_get(c.lop.desc_line);
+      // a queued poison takes effect at some point in the stream of its page
+      if (m.err == ErrPoison && !d.poison && poison_due.exists(c.lop.desc_line)) begin
+        d.poison = 1'b1;
+        model[c.lop.desc_line] = d;
+        poison_due.delete(c.lop.desc_line);
+      end
       resp = RespOkay;
       code = ErrNone;
       if (fill_err_line.exists(c.lop.desc_line)) begin
@@ -470,7 +487,11 @@ module tb_mdc;
     svr_cop_t c;
     while (trk_busy.exists(int'(trk_next))) begin
       trk_next = (trk_next + 1) % 128;
-      if (trk_next == 0) @(posedge clk);
+      // every tracker may be held by refused ops, so send those again
+      if (trk_next == 0) begin
+        resend_nacked();
+        @(posedge clk);
+      end
     end
     c = make_op(op, line, idx, cls, part, mode);
     send(c);
@@ -527,8 +548,14 @@ module tb_mdc;
     end
   endtask
 
+  // A flush forked under traffic may still run, and its done pulse must not
+  // end a later flush
+  bit flush_busy;
+
   task automatic flush(input bit inval = 1'b0,
                        input logic [MemLineW-1:0] lo = '0, input logic [MemLineW-1:0] hi = '1);
+    while (flush_busy) @(posedge clk);
+    flush_busy = 1'b1;
     walk_inval <= inval;
     walk_lo    <= lo;
     walk_hi    <= hi;
@@ -536,6 +563,7 @@ module tb_mdc;
     do @(posedge clk); while (!walk_done);
     walk_req <= 1'b0;
     @(posedge clk);
+    flush_busy = 1'b0;
     quiesce();
   endtask
 
@@ -553,13 +581,19 @@ module tb_mdc;
     $display("checked %0d descriptors in DRAM", n);
   endtask
 
+  // Clears forked under traffic take turns on the one request port
+  bit clear_busy;
+
   task automatic clear_page(input logic [MemLineW-1:0] line);
+    while (clear_busy) @(posedge clk);
+    clear_busy = 1'b1;
     clear_valid <= 1'b1;
     clear_line  <= line;
     do @(posedge clk); while (!clear_ready);
     clear_valid <= 1'b0;
     do @(posedge clk); while (!clear_done);
     model[line] = '0;
+    clear_busy = 1'b0;
   endtask
 
   task automatic host_write_error(input logic [MemLineW-1:0] line, input bit is_managed);
@@ -577,6 +611,24 @@ module tb_mdc;
   function automatic logic [MemLineW-1:0] line_of(input int unsigned set, input int unsigned tag);
     return MemLineW'(tag * MdcSets + set);
   endfunction
+
+  // Hit-stage and modify-slot trace of one descriptor, for debugging
+  logic [MemLineW-1:0] trace_line;
+  bit                  trace_on;
+
+  always @(posedge clk) begin
+    if (trace_on && rst_n) begin
+      if (u_dut.s2_valid_q && u_dut.lop.desc_line == trace_line) begin
+        $display("%0d S2 kind %0d op %0d trk %0d replay %0d hit %0d pend %0d way %0d victim %0d alloc %0d wbhit %0d/%0d walloc %0d nack %0d act %p",
+                 cycle, u_dut.s2_req_q.kind, u_dut.lop.op, u_dut.lop.trk, u_dut.s2_req_q.replay,
+                 u_dut.hit, u_dut.hit_pend, u_dut.hit_way, u_dut.victim_way, u_dut.t_alloc,
+                 u_dut.wb_look_hit, u_dut.wb_look_idx, u_dut.w_alloc, u_dut.nack, u_dut.act);
+      end
+      if (u_dut.s2_valid_q && u_dut.w_alloc && u_dut.w_alloc_line == trace_line) begin
+        $display("%0d S2 evicts the traced line to wb %0d", cycle, u_dut.wb_free_idx);
+      end
+    end
+  end
 
   // ==========================================================================
   // Tests
@@ -600,6 +652,7 @@ module tb_mdc;
     if (!$value$plusargs("test=%s", test_name)) test_name = "mdc_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     debug = $test$plusargs("debug");
+    trace_on = $value$plusargs("trace=%h", trace_line);
     void'($urandom(seed));
     repeat (5) @(posedge clk);
     rst_n = 1'b1;

@@ -2,6 +2,18 @@
 // tb_mdc_tests.svh : svr_mdc test cases
 // ============================================================================
 
+  // Command-line overrides of the random traffic settings, for seed sweeps
+  int unsigned sets_used = 16;
+
+  task automatic apply_overrides();
+    void'($value$plusargs("lat_min=%d", lat_min));
+    void'($value$plusargs("lat_max=%d", lat_max));
+    void'($value$plusargs("msch_pct=%d", msch_ready_pct));
+    void'($value$plusargs("ldec_pct=%d", ldec_ready_pct));
+    void'($value$plusargs("gap_pct=%d", gap_pct));
+    void'($value$plusargs("sets=%d", sets_used));
+  endtask
+
   // ==========================================================================
   // Random traffic with evictions, NACKs and walks under traffic
   // ==========================================================================
@@ -15,10 +27,11 @@
     ldec_ready_pct = 75;
     gap_pct        = 15;
     part_cfg[3].mshr_max = 5'd3;
+    apply_overrides();
     for (int i = 0; i < n_ops; i++) begin
       int unsigned set;
       int unsigned tag;
-      set = $urandom_range(15) * 8;
+      set = $urandom_range(sets_used - 1) * 8;
       tag = $urandom_range(11);
       send_random(line_of(set, tag), PartW'($urandom_range(3)));
       if (i % 500 == 499) resend_nacked();
@@ -455,6 +468,7 @@
     msch_ready_pct = 60;
     ldec_ready_pct = 70;
     gap_pct        = 10;
+    apply_overrides();
     for (int s = 0; s < 16; s += 3) begin
       fill_err_line[line_of(s * 8, 5)] = 1;
       wb_err_line[line_of(s * 8, 1)]   = 1;
@@ -478,6 +492,308 @@
     if (!err_count.exists(ErrDescFill) || !err_count.exists(ErrDescWb)) fail("no errors injected");
   endtask
 
+  // ==========================================================================
+  // Two write-back copies of one descriptor reach DRAM in eviction order
+  // ==========================================================================
+  // The older copy takes a write-back entry above a busy one while a stalled
+  // fill holds the port. The busy entry then frees, a walk puts the newer
+  // copy below the older one, and the port resumes.
+  task automatic test_wb_order();
+    logic [MemLineW-1:0] x;
+    logic [ClassW-1:0]   cls;
+    lat_min        = 20;
+    lat_max        = 20;
+    msch_ready_pct = 100;
+    x = line_of(6, 0);
+    for (int t = 0; t < 8; t++) begin
+      send_op(LopWrite, line_of(5, t), t, 4'(t + 1));
+      quiesce();
+    end
+    for (int t = 0; t < 8; t++) begin
+      send_op(LopWrite, line_of(6, t), t, 4'(t + 1));
+      quiesce();
+    end
+
+    // entry 0 holds the first line of set 5 until its response is let go
+    hold_wb_resp = 1'b1;
+    send_op(LopRead, line_of(5, 8), 0, '0);
+    repeat (100) @(posedge clk);
+    if (wbs_total != 1) fail("setup: set 5 eviction not sent");
+
+    // entry 1 takes the older copy of x, behind a fill stalled in the port
+    msch_ready_pct = 0;
+    repeat (2) @(posedge clk);
+    send_op(LopRead, line_of(6, 8), 0, '0);
+    repeat (20) @(posedge clk);
+    if (u_dut.u_wb.valid_q[1] !== 1'b1 || u_dut.u_wb.line_q[1] != x) begin
+      fail("setup: older copy not in write-back entry 1");
+    end
+
+    // x comes back from entry 1 and is written again
+    cls = ClassW'((model_get(x).cls[5] + 1) % 9);
+    send_op(LopWrite, x, 5, cls);
+    repeat (40) @(posedge clk);
+    if (ops.exists(int'(trk_next) - 1)) fail("setup: write to x not served from the buffer");
+
+    // entry 0 frees, and a walk puts the newer copy there
+    hold_wb_resp = 1'b0;
+    repeat (30) @(posedge clk);
+    fork
+      flush(1'b0, x, x);
+    join_none
+    repeat (30) @(posedge clk);
+    if (u_dut.u_wb.valid_q[0] !== 1'b1 || u_dut.u_wb.line_q[0] != x) begin
+      fail("setup: newer copy not in write-back entry 0");
+    end
+    msch_ready_pct = 100;
+    quiesce(100);
+    flush();
+    // DRAM must hold the newer copy
+    check_dram();
+  endtask
+
+  // ==========================================================================
+  // A write-back fails after its descriptor was fetched back from the buffer
+  // ==========================================================================
+  task automatic test_wb_err_remiss();
+    logic [MemLineW-1:0] x;
+    lat_min        = 20;
+    lat_max        = 20;
+    msch_ready_pct = 100;
+    allow_nack     = 1'b1;
+    x              = line_of(5, 0);
+    for (int t = 0; t < 8; t++) begin
+      send_op(LopWrite, line_of(5, t), t, 4'(t + 1));
+      quiesce();
+    end
+    wb_err_line[x] = 1'b1;
+    hold_wb_resp   = 1'b1;
+    send_op(LopRead, line_of(5, 8), 0, '0);
+    repeat (100) @(posedge clk);
+    if (wb_count[x] != 1) fail("setup: x not evicted");
+
+    // x comes back from the buffer and is written while its write-back waits
+    send_op(LopRead, x, 3, '0);
+    send_op(LopWrite, x, 4, ClassW'((model_get(x).cls[4] + 1) % 9));
+    repeat (60) @(posedge clk);
+    if (fill_count[x] != 1) fail("x fetched from DRAM while its write-back was held");
+    hold_wb_resp = 1'b0;
+    repeat (60) @(posedge clk);
+    if (!err_count.exists(ErrDescWb) || err_count[ErrDescWb] != 1) fail("write-back error not logged once");
+
+    // x is pinned: misses through the set never evict or refetch it
+    for (int round = 0; round < 3; round++) begin
+      for (int t = 9; t < 16; t++) send_op(LopRead, line_of(5, t), 0, '0);
+      drain();
+    end
+    send_op(LopRead, x, 4, '0);
+    quiesce();
+    if (fill_count[x] != 1) fail("pinned x fetched again");
+    if (wb_count[x] != 1) fail("pinned x written back again");
+
+    // a page clear releases it
+    wb_err_line.delete(x);
+    clear_page(x);
+    flush();
+    check_dram();
+  endtask
+
+  // ==========================================================================
+  // A flush finishes under a write stream to one cached page
+  // ==========================================================================
+  // The page is dirty when the walk reaches its set, so it is written back
+  // once, and the later writes may stay dirty.
+  task automatic test_walk_traffic();
+    logic [MemLineW-1:0] x;
+    int unsigned         n;
+    int unsigned         start;
+    int unsigned         done_cycle;
+    int unsigned         left;
+    msch_ready_pct = 100;
+    ldec_ready_pct = 100;
+    gap_pct        = 0;
+    lat_min        = 20;
+    lat_max        = 20;
+    n              = 3000;
+    x              = line_of(64, 0);
+    send_op(LopWrite, x, 0, 4'd3);
+    quiesce();
+    for (int i = 0; i < n; i++) begin
+      drv_q.push_back(make_op(LopWrite, x, i % 64, 4'($urandom_range(8))));
+    end
+    while (!(lcmp_valid && lcmp_ready)) @(posedge clk);
+    repeat (20) @(posedge clk);
+    walk_inval <= 1'b0;
+    walk_lo    <= '0;
+    walk_hi    <= '1;
+    walk_req   <= 1'b1;
+    start = cycle;
+    do @(posedge clk); while (!walk_done && drv_q.size() > 0);
+    done_cycle = cycle;
+    left       = drv_q.size();
+    while (!walk_done) @(posedge clk);
+    walk_req <= 1'b0;
+    quiesce();
+    $display("walk_traffic: walk done after %0d cycles with %0d writes left, %0d write-backs of the page",
+             done_cycle - start, left, wb_count[x]);
+    if (left == 0) fail("flush did not finish under the write stream");
+    if (wb_count[x] > 2) fail($sformatf("page written back %0d times by one flush", wb_count[x]));
+    flush();
+    check_dram();
+  endtask
+
+  // ==========================================================================
+  // Poison, page clear and invalidating walks under random traffic
+  // ==========================================================================
+  bit frozen[logic [MemLineW-1:0]];
+  int unsigned clears_done;
+
+  function automatic bit line_idle(input logic [MemLineW-1:0] line);
+    if (dq.exists(line) && dq[line].size() > 0) return 1'b0;
+    foreach (drv_q[i]) if (drv_q[i].lop.desc_line == line) return 1'b0;
+    foreach (nack_q[i]) if (retry_ops[nack_q[i]].lop.desc_line == line) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Stop traffic to one page, clear it while other pages run, and resume
+  task automatic clear_under_traffic(input logic [MemLineW-1:0] line);
+    frozen[line] = 1'b1;
+    while (!line_idle(line)) @(posedge clk);
+    clear_page(line);
+    clears_done++;
+    frozen.delete(line);
+  endtask
+
+  task automatic test_random_int();
+    int unsigned n_poison;
+    n_poison       = 0;
+    allow_nack     = 1'b1;
+    lat_min        = 10;
+    lat_max        = 120;
+    msch_ready_pct = 70;
+    ldec_ready_pct = 40;
+    gap_pct        = 10;
+    sets_used      = 8;
+    apply_overrides();
+    for (int i = 0; i < 6000; i++) begin
+      logic [MemLineW-1:0] line;
+      line = line_of($urandom_range(sets_used - 1) * 8, $urandom_range(11));
+      if (!frozen.exists(line)) send_random(line);
+      if (i % 300 == 299) resend_nacked();
+      if (i % 97 == 50) begin
+        line = line_of($urandom_range(7) * 8, $urandom_range(11));
+        if (!poison_due.exists(line) && !frozen.exists(line)) begin
+          poison_due[line] = 1'b1;
+          host_write_error(line, 1'b1);
+          n_poison++;
+        end
+      end
+      if (i % 400 == 200) begin
+        line = line_of($urandom_range(7) * 8, $urandom_range(11));
+        if (!poison_due.exists(line) && !frozen.exists(line)) begin
+          fork
+            clear_under_traffic(line);
+          join_none
+        end
+      end
+      if (i == 1500 || i == 4500) begin
+        fork
+          flush(1'b1);
+        join_none
+      end
+    end
+    drain();
+    while (frozen.size() > 0) @(posedge clk);
+    flush();
+    // every queued poison has been applied by now
+    foreach (poison_due[line]) begin
+      svr_desc_t d;
+      d = model_get(line);
+      d.poison = 1'b1;
+      model[line] = d;
+    end
+    check_dram();
+    if (!err_count.exists(ErrHostWr) || err_count[ErrHostWr] != n_poison) begin
+      fail($sformatf("%0d host write errors sent, %0d logged", n_poison,
+                     err_count.exists(ErrHostWr) ? err_count[ErrHostWr] : 0));
+    end
+    $display("random_int: %0d outputs, %0d NACKs, %0d poisons, %0d clears", outputs, nacks, n_poison,
+             clears_done);
+    if (clears_done == 0) fail("no page clear under traffic");
+  endtask
+
+  // ==========================================================================
+  // A poison whose descriptor fetch fails is applied once a fetch succeeds
+  // ==========================================================================
+  task automatic test_poison_fill_err();
+    logic [MemLineW-1:0] p;
+    lat_min        = 30;
+    lat_max        = 30;
+    msch_ready_pct = 100;
+    p              = line_of(9, 4);
+    fill_err_line[p] = 1'b1;
+    poison_due[p]    = 1'b1;
+    host_write_error(p, 1'b1);
+    repeat (300) @(posedge clk);
+    if (!err_count.exists(ErrDescFill)) fail("setup: the descriptor fetch did not fail");
+    fill_err_line.delete(p);
+    repeat (300) @(posedge clk);
+    send_op(LopRead, p, 7, '0);
+    quiesce();
+    if (!model[p].poison) fail("page not poisoned after its descriptor fetch failed once");
+    if (err_count[ErrHostWr] != 1) fail("host write error not logged once");
+    flush();
+    check_dram();
+  endtask
+
+  // ==========================================================================
+  // Page clears against traffic to the same page
+  // ==========================================================================
+  // The outcome for the cleared page is undefined while its requests are in
+  // flight, so only order, completion and the other pages are checked. The
+  // pages are cleared again at rest and must then read as zero.
+  task automatic test_clear_traffic();
+    allow_nack     = 1'b1;
+    lat_min        = 10;
+    lat_max        = 100;
+    msch_ready_pct = 70;
+    ldec_ready_pct = 60;
+    gap_pct        = 5;
+    sets_used      = 4;
+    apply_overrides();
+    for (int i = 0; i < 5000; i++) begin
+      send_random(line_of($urandom_range(sets_used - 1) * 8, $urandom_range(11)));
+      if (i % 300 == 299) resend_nacked();
+      if (i % 150 == 75) begin
+        logic [MemLineW-1:0] line;
+        line = line_of($urandom_range(sets_used - 1) * 8, $urandom_range(11));
+        undefined_line[line] = 1'b1;
+        fork
+          clear_page(line);
+        join_none
+      end
+      if (i == 2500) begin
+        fork
+          flush(1'b1);
+        join_none
+      end
+    end
+    drain();
+    while (clear_busy) @(posedge clk);
+    quiesce(100);
+    foreach (undefined_line[line]) begin
+      clear_page(line);
+    end
+    undefined_line.delete();
+    for (int s = 0; s < int'(sets_used); s++) begin
+      for (int t = 0; t < 12; t++) send_op(LopRead, line_of(s * 8, t), $urandom_range(63), '0);
+    end
+    drain();
+    flush();
+    check_dram();
+    $display("clear_traffic: %0d outputs, %0d NACKs", outputs, nacks);
+  endtask
+
   task automatic run_test();
     case (test_name)
       "mdc_random":      test_random();
@@ -491,6 +807,12 @@
       "mdc_poison":      test_poison();
       "mdc_update_rate": test_update_rate();
       "mdc_reset":       test_reset();
+      "mdc_random_int":  test_random_int();
+      "mdc_wb_order":    test_wb_order();
+      "mdc_walk_traffic": test_walk_traffic();
+      "mdc_wb_err_remiss": test_wb_err_remiss();
+      "mdc_clear_traffic": test_clear_traffic();
+      "mdc_poison_fill_err": test_poison_fill_err();
       default:           fail("unknown test");
     endcase
   endtask

@@ -118,6 +118,7 @@ module svr_mdc
   logic                                         walk_inval;
   logic      [  MemLineW-1:0]                   walk_lo;
   logic      [  MemLineW-1:0]                   walk_hi;
+  logic      [   MdcWays-1:0]                   walk_mask;
   logic                                         managed_host;
   logic                                         is_write;
   logic                                         quota_ok;
@@ -357,7 +358,7 @@ module svr_mdc
     for (int w = int'(MdcWays) - 1; w >= 0; w--) begin
       logic [MemLineW-1:0] way_line;
       way_line = {way_tag[w], set};
-      walk_cand[w] = way_valid[w] && !way_pend[w] && !way_pin[w] &&
+      walk_cand[w] = walk_mask[w] && way_valid[w] && !way_pend[w] && !way_pin[w] &&
                      way_line >= walk_lo && way_line <= walk_hi &&
                      (way_dirty[w] || walk_inval);
       if (walk_cand[w]) begin
@@ -458,12 +459,7 @@ module svr_mdc
       if (!s2_req_q.fail) begin
         act.look = 1'b1;
         act.need = 1'b1;
-        if (s2_req_q.kind == KindPoison) begin
-          act.wr      = 1'b1;
-          act.modify  = ModPoison;
-          t_upd       = 1'b1;
-          t_set_dirty = 1'b1;
-        end else if (is_write) begin
+        if (is_write) begin
           act.wr      = 1'b1;
           t_upd       = 1'b1;
           t_set_dirty = 1'b1;
@@ -472,11 +468,13 @@ module svr_mdc
     end else if (s2_req_q.kind == KindWalk) begin
       int_res.valid = 1'b1;
       if (walk_any) begin
-        int_res.more = 1'b1;
+        int_res.left = walk_cand & ~(MdcWays'(1) << walk_way);
+        int_res.more = |int_res.left;
         t_way        = walk_way;
         act.idx      = {set, walk_way};
         if (way_dirty[walk_way] && !wb_free_any) begin
           int_res.retry = 1'b1;
+          int_res.more  = 1'b1;
         end else begin
           t_upd       = 1'b1;
           t_clr_valid = walk_inval;
@@ -546,13 +544,7 @@ module svr_mdc
           nack     = queue_full;
           m_append = !queue_full;
         end
-        KindPoison: begin
-          int_res.valid = 1'b1;
-          int_res.retry = queue_full;
-          m_append      = !queue_full;
-          log_valid     = !queue_full;
-        end
-        KindClear: begin
+        KindPoison, KindClear: begin
           int_res.valid = 1'b1;
           int_res.retry = 1'b1;
         end
@@ -600,7 +592,7 @@ module svr_mdc
         t_clr_valid   = 1'b1;
         t_set_pend    = 1'b1;
         m_alloc       = 1'b1;
-        m_append      = s2_req_q.kind != KindWbErr;
+        m_append      = s2_req_q.kind == KindHost;
         m_append_mshr = mshr_free_idx;
         if (s2_req_q.kind == KindWbErr) begin
           m_alloc_wb     = 1'b1;
@@ -616,9 +608,11 @@ module svr_mdc
           w_take      = wb_look_hit;
           t_clr_dirty = 1'b1;
           t_clr_pin   = 1'b1;
+          // A poison only starts the fetch and is retried until it hits, so
+          // a fetch that fails leaves it queued for the next one.
           if (s2_req_q.kind == KindPoison) begin
             int_res.valid = 1'b1;
-            log_valid     = 1'b1;
+            int_res.retry = 1'b1;
           end
         end
       end
@@ -753,7 +747,8 @@ module svr_mdc
       .clear_applied_i      (m_valid_q && m_act_q.clear_done),
       .walk_inval_o         (walk_inval),
       .walk_lo_o            (walk_lo),
-      .walk_hi_o            (walk_hi)
+      .walk_hi_o            (walk_hi),
+      .walk_mask_o          (walk_mask)
   );
 
   // ==========================================================================
@@ -779,19 +774,34 @@ module svr_mdc
     end
   end
 
+  // S1 and S2 shift every cycle, because the tag view registered beside them
+  // follows the S1 set whether or not S1 holds an operation.
   always_ff @(posedge clk_i) begin
     s1_req_q <= s0_req;
     s2_req_q <= s1_req_q;
-    s3_req_q <= s2_req_q;
-    s3_act_q <= act;
-    s4_req_q <= s3_req_q;
-    s4_act_q <= s3_act_q;
-    m_req_q <= s4_req_q;
-    m_act_q <= s4_act_q;
-    nack_q.op <= lop.op;
-    nack_q.trk <= lop.trk;
-    nack_q.part <= lop.part;
-    err_q <= log_err;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q && s2_keep) begin
+      s3_req_q <= s2_req_q;
+      s3_act_q <= act;
+    end
+    if (s3_valid_q) begin
+      s4_req_q <= s3_req_q;
+      s4_act_q <= s3_act_q;
+    end
+    if (s4_valid_q) begin
+      m_req_q <= s4_req_q;
+      m_act_q <= s4_act_q;
+    end
+    if (s2_valid_q && nack) begin
+      nack_q.op   <= lop.op;
+      nack_q.trk  <= lop.trk;
+      nack_q.part <= lop.part;
+    end
+    if (log_valid) begin
+      err_q <= log_err;
+    end
   end
 
   assign mdc_hif_nack_valid_o = nack_valid_q;

@@ -44,8 +44,11 @@ module svr_mdc_int
     // walk range for the hit stage
     output logic                walk_inval_o,
     output logic [MemLineW-1:0] walk_lo_o,
-    output logic [MemLineW-1:0] walk_hi_o
+    output logic [MemLineW-1:0] walk_hi_o,
+    output logic [ MdcWays-1:0] walk_mask_o
 );
+
+  localparam int unsigned NumIntSrc = 4;
 
   typedef enum logic [1:0] {
     SrcWbErr  = 2'd0,
@@ -122,6 +125,7 @@ module svr_mdc_int
   logic                       walk_inval_q;
   logic        [MemLineW-1:0] walk_lo_q;
   logic        [MemLineW-1:0] walk_hi_q;
+  logic        [ MdcWays-1:0] walk_mask_q;  // ways dirty when the walk reached the set
   logic                       walk_done_q;
   logic                       clear_done_q;
 
@@ -141,9 +145,9 @@ module svr_mdc_int
   // has work, so a write-back error that finds its set full does not
   // starve the walk or a page clear.
   always_comb begin
-    logic [3:0] want;
+    logic [NumIntSrc-1:0] want;
     want = {want_walk, want_clear, want_poison, want_wb};
-    if (skip_valid_q && (want & ~(4'b0001 << skip_src_q)) != '0) begin
+    if (skip_valid_q && (want & ~(NumIntSrc'(1) << skip_src_q)) != '0) begin
       want[skip_src_q] = 1'b0;
     end
     src = SrcWalk;
@@ -269,6 +273,7 @@ module svr_mdc_int
       walk_inval_q <= 1'b0;
       walk_lo_q    <= '0;
       walk_hi_q    <= '0;
+      walk_mask_q  <= '1;
     end else begin
       walk_done_q <= 1'b0;
       unique case (walk_q)
@@ -276,14 +281,20 @@ module svr_mdc_int
           if (csr_mdc_walk_req_i) begin
             walk_q       <= WalkSets;
             walk_set_q   <= '0;
+            walk_mask_q  <= '1;
             walk_inval_q <= csr_mdc_walk_inval_i;
             walk_lo_q    <= csr_mdc_walk_lo_i;
             walk_hi_q    <= csr_mdc_walk_hi_i;
           end
         end
+        // Each set is passed once: only the ways found in its first look are
+        // written, so a write stream to the set cannot hold the walk there.
         WalkSets: begin
-          if (done && src_q == SrcWalk && !res_q.more) begin
-            walk_set_q <= walk_set_q + 1'b1;
+          if (done && src_q == SrcWalk && res_q.more) begin
+            walk_mask_q <= res_q.left;
+          end else if (done && src_q == SrcWalk) begin
+            walk_set_q  <= walk_set_q + 1'b1;
+            walk_mask_q <= '1;
             if (walk_set_q == MdcSetW'(MdcSets - 1)) begin
               walk_q <= WalkDrain;
             end
@@ -308,5 +319,6 @@ module svr_mdc_int
   assign walk_inval_o        = walk_inval_q;
   assign walk_lo_o           = walk_lo_q;
   assign walk_hi_o           = walk_hi_q;
+  assign walk_mask_o         = walk_mask_q;
 
 endmodule

@@ -63,40 +63,42 @@ module svr_mdc_mshr
   // ==========================================================================
   // State
   // ==========================================================================
-  logic     [     NumMshr-1:0]                   valid_q;
-  logic     [     NumMshr-1:0]                   sent_q;
-  logic     [     NumMshr-1:0]                   filled_q;
-  logic     [     NumMshr-1:0]                   fail_q;
-  logic     [     NumMshr-1:0]                   issued_q;  // install op issued
-  logic     [     NumMshr-1:0]                   charged_q;
-  logic     [     NumMshr-1:0]                   wb_q;
-  logic     [     NumMshr-1:0][      MdcWbW-1:0] wb_idx_q;
-  logic     [     NumMshr-1:0][     MdcIdxW-1:0] idx_q;
-  logic     [     NumMshr-1:0][    MemLineW-1:0] line_q;
-  logic     [     NumMshr-1:0][       PartW-1:0] part_q;
-  logic     [     NumMshr-1:0][     RegionW-1:0] region_q;
-  logic     [     NumMshr-1:0][MdcQueuePtrW-1:0] head_q;
-  logic     [     NumMshr-1:0][MdcQueuePtrW-1:0] tail_q;
-  logic     [     NumPart-1:0][         MshrW:0] part_count_q;
+  logic     [           NumMshr-1:0]                   valid_q;
+  logic     [           NumMshr-1:0]                   sent_q;
+  logic     [           NumMshr-1:0]                   filled_q;
+  logic     [           NumMshr-1:0]                   fail_q;
+  logic     [           NumMshr-1:0]                   issued_q;  // install op issued
+  logic     [           NumMshr-1:0]                   charged_q;
+  logic     [           NumMshr-1:0]                   wb_q;
+  logic     [           NumMshr-1:0][      MdcWbW-1:0] wb_idx_q;
+  logic     [           NumMshr-1:0][     MdcIdxW-1:0] idx_q;
+  logic     [           NumMshr-1:0][    MemLineW-1:0] line_q;
+  logic     [           NumMshr-1:0][       PartW-1:0] part_q;
+  logic     [           NumMshr-1:0][     RegionW-1:0] region_q;
+  logic     [           NumMshr-1:0][MdcQueuePtrW-1:0] head_q;
+  logic     [           NumMshr-1:0][MdcQueuePtrW-1:0] tail_q;
+  logic     [           NumPart-1:0][         MshrW:0] part_count_q;
 
-  logic                                          cur_valid_q;
-  logic     [       MshrW-1:0]                   cur_q;
-  logic     [MdcQueuePtrW-1:0]                   issue_ptr_q;
-  logic                                          rd_pend_q;
-  logic                                          rp_valid_q;
-  mdc_req_t                                      rp_req_q;
-  logic                                          wake_q;
+  logic                                                cur_valid_q;
+  logic     [             MshrW-1:0]                   cur_q;
+  logic     [      MdcQueuePtrW-1:0]                   issue_ptr_q;
+  logic                                                rd_pend_q;
+  logic                                                rp_valid_q;
+  mdc_req_t                                            rp_req_q;
+  logic                                                wake_q;
 
-  logic     [     NumPart-1:0]                   part_inc;
-  logic     [     NumPart-1:0]                   part_dec;
-  logic                                          fill_ret;
-  logic     [       MshrW-1:0]                   fill_ret_idx;
-  logic     [     NumMshr-1:0]                   ready_mask;
-  logic     [       MshrW-1:0]                   ready_idx;
-  logic                                          ready_any;
-  logic                                          queue_read;
-  mdc_req_t                                      queue_rdata;
-  mdc_req_t                                      install_req;
+  logic     [           NumPart-1:0]                   part_inc;
+  logic     [           NumPart-1:0]                   part_dec;
+  logic                                                fill_ret;
+  logic     [             MshrW-1:0]                   fill_ret_idx;
+  logic     [           NumMshr-1:0]                   ready_mask;
+  logic     [             MshrW-1:0]                   ready_idx;
+  logic                                                ready_any;
+  logic                                                queue_read;
+  logic     [MshrW+MdcQueueIdxW-1:0]                   queue_raddr;
+  logic     [MshrW+MdcQueueIdxW-1:0]                   queue_waddr;
+  mdc_req_t                                            queue_rdata;
+  mdc_req_t                                            install_req;
 
   assign fill_ret      = msch_rd_valid_i && msch_rd_i.tag.src == SrcMdcFill;
   assign fill_ret_idx  = msch_rd_i.tag.idx[MshrW-1:0];
@@ -230,16 +232,20 @@ module svr_mdc_mshr
   // ==========================================================================
   // The primary operation of a new MSHR is written with its allocation, at
   // entry 0 of the free MSHR.
+  assign queue_raddr = {cur_q, issue_ptr_q[MdcQueueIdxW-1:0]};
+  assign queue_waddr = alloc_i ? {free_idx_o, {MdcQueueIdxW{1'b0}}} :
+                                 {append_mshr_i, tail_q[append_mshr_i][MdcQueueIdxW-1:0]};
+
   svr_ram_1r1w #(
       .Words(NumMshr * MdcQueueNum),
       .Width($bits(mdc_req_t))
   ) u_queue (
       .clk_i    (clk_i),
       .rd_en_i  (queue_read),
-      .rd_addr_i({cur_q, issue_ptr_q[1:0]}),
+      .rd_addr_i(queue_raddr),
       .rd_data_o(queue_rdata),
       .wr_en_i  (append_i),
-      .wr_addr_i(alloc_i ? {free_idx_o, 2'b00} : {append_mshr_i, tail_q[append_mshr_i][1:0]}),
+      .wr_addr_i(queue_waddr),
       .wr_data_i(append_req_i)
   );
 

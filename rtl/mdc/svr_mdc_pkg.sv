@@ -19,7 +19,9 @@ package svr_mdc_pkg;
   localparam int unsigned MdcUpdW = 3;  // update buffer index
   localparam int unsigned MdcWbNum = 8;
   localparam int unsigned MdcWbW = 3;
+  localparam int unsigned MdcWbUseW = 2;  // installs still to read an entry
   localparam int unsigned MdcQueueNum = 4;  // waiting ops per MSHR
+  localparam int unsigned MdcQueueIdxW = 2;
   localparam int unsigned MdcQueuePtrW = 3;
   localparam int unsigned MdcOutDepth = 8;
   localparam int unsigned MdcOutCntW = 4;
@@ -78,7 +80,8 @@ package svr_mdc_pkg;
   typedef struct packed {
     logic valid;
     logic retry;  // resources short, issue again
-    logic more;   // walk found work in this set
+    logic more;  // walk has ways left in this set
+    logic [MdcWays-1:0] left;  // ways the walk still owes this set
   } mdc_ires_t;
 
 endpackage

@@ -171,14 +171,30 @@ module svr_mdc_tag
     dirty_next = s2_dirty_q;
     pin_next   = s2_pin_q;
     if (upd_i) begin
-      if (set_valid_i) valid_next[upd_way_i] = 1'b1;
-      if (clr_valid_i) valid_next[upd_way_i] = 1'b0;
-      if (set_pend_i) pend_next[upd_way_i] = 1'b1;
-      if (clr_pend_i) pend_next[upd_way_i] = 1'b0;
-      if (set_dirty_i) dirty_next[upd_way_i] = 1'b1;
-      if (clr_dirty_i) dirty_next[upd_way_i] = 1'b0;
-      if (set_pin_i) pin_next[upd_way_i] = 1'b1;
-      if (clr_pin_i) pin_next[upd_way_i] = 1'b0;
+      if (set_valid_i) begin
+        valid_next[upd_way_i] = 1'b1;
+      end
+      if (clr_valid_i) begin
+        valid_next[upd_way_i] = 1'b0;
+      end
+      if (set_pend_i) begin
+        pend_next[upd_way_i] = 1'b1;
+      end
+      if (clr_pend_i) begin
+        pend_next[upd_way_i] = 1'b0;
+      end
+      if (set_dirty_i) begin
+        dirty_next[upd_way_i] = 1'b1;
+      end
+      if (clr_dirty_i) begin
+        dirty_next[upd_way_i] = 1'b0;
+      end
+      if (set_pin_i) begin
+        pin_next[upd_way_i] = 1'b1;
+      end
+      if (clr_pin_i) begin
+        pin_next[upd_way_i] = 1'b0;
+      end
     end
   end
 

@@ -63,41 +63,42 @@ module svr_mdc_wb
   // ==========================================================================
   // Entries
   // ==========================================================================
-  logic       [MdcWbNum-1:0]               valid_q;
-  logic       [MdcWbNum-1:0]               newest_q;
-  logic       [MdcWbNum-1:0]               walk_q;
-  logic       [MdcWbNum-1:0]               ready_q;  // data written
-  logic       [MdcWbNum-1:0]               sent_q;
-  logic       [MdcWbNum-1:0]               done_q;  // answered, error handled
-  logic       [MdcWbNum-1:0]               err_q;  // error waits for the hit stage
-  logic       [MdcWbNum-1:0]               logged_q;
-  logic       [MdcWbNum-1:0][         1:0] inst_cnt_q;  // installs still to read it
-  logic       [MdcWbNum-1:0][MemLineW-1:0] line_q;
+  logic       [MdcWbNum-1:0]                valid_q;
+  logic       [MdcWbNum-1:0]                newest_q;
+  logic       [MdcWbNum-1:0]                walk_q;
+  logic       [MdcWbNum-1:0]                ready_q;  // data written
+  logic       [MdcWbNum-1:0]                sent_q;
+  logic       [MdcWbNum-1:0]                done_q;  // answered, error handled
+  logic       [MdcWbNum-1:0]                err_q;  // error waits for the hit stage
+  logic       [MdcWbNum-1:0]                logged_q;
+  logic       [MdcWbNum-1:0][MdcWbUseW-1:0] inst_cnt_q;  // installs still to read it
+  logic       [MdcWbNum-1:0][ MemLineW-1:0] line_q;
+  logic       [MdcWbNum-1:0][ MdcWbNum-1:0] older_q;  // unsent older copies of the line
 
-  logic                                    last_valid_q;
-  logic       [  MdcWbW-1:0]               last_idx_q;
+  logic                                     last_valid_q;
+  logic       [  MdcWbW-1:0]                last_idx_q;
 
-  logic       [MdcWbNum-1:0]               look_match;
-  logic       [MdcWbNum-1:0]               take_inc;
-  logic       [MdcWbNum-1:0]               take_dec;
-  logic                                    wr_ret;
-  logic       [  MdcWbW-1:0]               wr_ret_idx;
-  logic       [MdcWbNum-1:0]               send_mask;
-  logic                                    send_any;
-  logic       [  MdcWbW-1:0]               send_idx;
+  logic       [MdcWbNum-1:0]                look_match;
+  logic       [MdcWbNum-1:0]                take_inc;
+  logic       [MdcWbNum-1:0]                take_dec;
+  logic                                     wr_ret;
+  logic       [  MdcWbW-1:0]                wr_ret_idx;
+  logic       [MdcWbNum-1:0]                send_mask;
+  logic                                     send_any;
+  logic       [  MdcWbW-1:0]                send_idx;
 
   // request port
-  logic                                    out_valid_q;
-  svr_dreq_t                               out_req_q;
-  svr_wdata_t                              out_wdata_q;
-  logic                                    rd_pend_q;
-  logic       [  MdcWbW-1:0]               rd_idx_q;
-  logic                                    fill_first_q;
-  logic                                    pick_fill;
-  logic                                    pick_wb;
-  logic                                    ram_read;
-  logic       [  MdcWbW-1:0]               ram_raddr;
-  svr_desc_t                               ram_rdata;
+  logic                                     out_valid_q;
+  svr_dreq_t                                out_req_q;
+  svr_wdata_t                               out_wdata_q;
+  logic                                     rd_pend_q;
+  logic       [  MdcWbW-1:0]                rd_idx_q;
+  logic                                     fill_first_q;
+  logic                                     pick_fill;
+  logic                                     pick_wb;
+  logic                                     ram_read;
+  logic       [  MdcWbW-1:0]                ram_raddr;
+  svr_desc_t                                ram_rdata;
 
   assign wr_ret     = msch_wr_valid_i && msch_wr_i.tag.src == SrcMdcWb;
   assign wr_ret_idx = msch_wr_i.tag.idx[MdcWbW-1:0];
@@ -176,6 +177,7 @@ module svr_mdc_wb
       err_q        <= '0;
       logged_q     <= '0;
       inst_cnt_q   <= '0;
+      older_q      <= '0;
       last_valid_q <= 1'b0;
       last_idx_q   <= '0;
     end else begin
@@ -191,6 +193,17 @@ module svr_mdc_wb
 
         if (last_valid_q && MdcWbW'(k) != last_idx_q && line_q[k] == line_q[last_idx_q]) begin
           newest_q[k] <= 1'b0;
+        end
+
+        // A new copy is sent only after every older copy of its line, which
+        // may sit at a higher index
+        if (last_valid_q && MdcWbW'(k) == last_idx_q) begin
+          for (int unsigned j = 0; j < MdcWbNum; j++) begin
+            older_q[k][j] <= j != k && valid_q[j] && !sent_q[j] &&
+                             !(pick_wb && send_idx == MdcWbW'(j)) && line_q[j] == line_q[k];
+          end
+        end else if (pick_wb) begin
+          older_q[k][send_idx] <= 1'b0;
         end
 
         if (valid_q[k] && done_q[k] && inst_cnt_q[k] == '0 && !take_inc[k]) begin
@@ -267,7 +280,7 @@ module svr_mdc_wb
     send_idx = '0;
     send_any = 1'b0;
     for (int k = int'(MdcWbNum) - 1; k >= 0; k--) begin
-      send_mask[k] = valid_q[k] && ready_q[k] && !sent_q[k];
+      send_mask[k] = valid_q[k] && ready_q[k] && !sent_q[k] && older_q[k] == '0;
       if (send_mask[k]) begin
         send_idx = MdcWbW'(unsigned'(k));
         send_any = 1'b1;
