@@ -5,7 +5,7 @@
 SHELL       := /bin/bash
 export TMPDIR := /tmp
 BUILD       ?= build
-VERILATOR   ?= verilator
+VERILATOR   ?= bash scripts/verilator.sh
 SLANG       ?= slang
 YOSYS       ?= yosys
 JOBS        ?= $(shell nproc)
@@ -66,3 +66,9 @@ synth:
 # ----------------------------------------------------------------------------
 mutants:
 	python3 scripts/mutants.py run
+
+# ----------------------------------------------------------------------------
+# pnr: the flow to route, unit by unit, with its checks (outside CI)
+# ----------------------------------------------------------------------------
+pnr:
+	bash syn/pnr.sh

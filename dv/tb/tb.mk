@@ -1,0 +1,35 @@
+# ============================================================================
+# tb.mk : top-level testbench and DDR model tests
+# ============================================================================
+
+TB_BUILD    := $(BUILD)/tb
+TB_TOP_BIN  := $(TB_BUILD)/top/tb_top
+TB_TOP_SRCS := dv/common/svr_traffic_pkg.sv dv/common/svr_ddr_model.sv \
+               dv/common/svr_axi_host.sv dv/common/svr_apb_drv.sv dv/tb/tb_top.sv
+TB_TOP_INCS := dv/tb/tb_env.svh dv/tb/tb_tests.svh dv/model/svr_model_dpi.svh \
+               include/svr_regs.svh
+TB_TOP_C    := $(addprefix dv/model/,svr_format.c svr_desc.c svr_dpi.c svr_sb.c svr_walk.c \
+               svr_sb_dpi.c)
+TB_CHK_F    := $(wildcard rtl/svr_chk.f)
+TB_RTL_DEPS := $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
+TB_TESTS    := regs bursts partial race evict backpressure slverr region_switch reset \
+               errlog random throughput
+
+TESTS += tb_ddr_model $(addprefix tb_,$(TB_TESTS))
+
+.PHONY: tb-build
+
+test-tb_ddr_model:
+	$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb_ddr_model -Mdir $(TB_BUILD)/ddr_model \
+	  -o tb_ddr_model dv/common/svr_ddr_model.sv dv/tb/tb_ddr_model.sv
+	$(TB_BUILD)/ddr_model/tb_ddr_model $(VL_RUN_ARGS)
+
+tb-build: $(TB_TOP_BIN)
+
+$(TB_TOP_BIN): $(TB_TOP_SRCS) $(TB_TOP_INCS) $(TB_TOP_C) $(TB_RTL_DEPS)
+	$(VERILATOR) $(VL_SIM_FLAGS) -Iinclude -Idv/model -Idv/tb --top-module tb_top \
+	  -Mdir $(TB_BUILD)/top -o tb_top -f rtl/svr_imc.f $(addprefix -f ,$(TB_CHK_F)) \
+	  $(TB_TOP_SRCS) $(TB_TOP_C)
+
+$(addprefix test-tb_,$(TB_TESTS)): test-tb_%: $(TB_TOP_BIN)
+	$(TB_TOP_BIN) $(VL_RUN_ARGS) +test=tb_$*
