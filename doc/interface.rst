@@ -454,6 +454,9 @@ layout. The old storage is freed only after every read dispatched before
 the commit has completed and every write that passed the descriptor cache
 before the commit has been accepted downstream.
 
+The page-move rules that the protocol models check, listed in section 5.1
+of the Protocol Models document, are part of this specification.
+
 12.2 Sweep
 ----------
 
