@@ -27,8 +27,7 @@ exist yet says so.
      - High
      - The stored form follows the layout class, with header codes for the
        zero line and the repeated value (interface 8.5).
-     - ``ldec_*`` stored-form cases over every (layout, new class) pair;
-       ``refmodel``
+     - ``ldec_packed`` (every layout and new class pair); ``refmodel``
    * - DR-2
      - A write to a page under a move waits in locate behind a full queue,
        the move commits, and the late write lands in freed storage.
@@ -44,7 +43,7 @@ exist yet says so.
      - High
      - Write-back buffer held until OKAY; on error the descriptor returns
        pinned and is never refetched.
-     - ``mdc_*`` write-back error case; ``tb_errors``
+     - ``mdc_wb_err``, ``mdc_wb_err_remiss``, ``mdc_wb_order``
    * - DR-4
      - An incompressible compressed page cannot be repacked, and the sweep
        re-picks it forever.
@@ -59,13 +58,13 @@ exist yet says so.
        its full cost in tokens; parked trackers wake on commit, abort or
        1,024 cycles.
      - Not built yet (repack and regulator). The 1,024-cycle wake is in
-       ``hif_*``.
+       ``hif_timer``.
    * - DR-6
      - A read waits for a queued partial write that never drains under
        continuous reads.
      - High
      - A read that meets a queued partial write makes it urgent.
-     - ``msch_*`` DR-6 case under continuous reads
+     - ``msch_dr6``
    * - DR-7
      - Writes during a demotion make recopied lines too large for their
        destination.
@@ -84,18 +83,19 @@ exist yet says so.
      - Medium
      - An 8-descriptor update buffer merges updates and drains to idle
        banks.
-     - ``mdc_*`` update-rate measurement
+     - ``mdc_update_rate`` (one page: 1.000 updates per cycle)
    * - DR-10
      - Two-beat compressed lines hold a small assembly buffer too long.
      - Medium
      - Assembly space indexed by read tracker and copy slot.
-     - ``ldec_*`` two-beat cases
+     - ``ldec_packed`` (two-beat lines); tiered mode is not reachable at
+       the top level in this release
    * - DR-11
      - A partition at its tracker quota holds the one AW channel for all.
      - High
      - Per-partition reserved minimum and maximum trackers; the host keeps
        each partition within its maximum.
-     - ``hif_*`` tracker minimum and maximum cases
+     - ``hif_trackers``
    * - R2-1
      - A fresh tiered page takes a reused frame, and reads of its unwritten
        lines return the previous owner's data.
@@ -123,7 +123,7 @@ exist yet says so.
      - High
      - A host write is dispatched only with a write-queue credit of its
        partition, counted until the entry is freed (interface 12.3).
-     - ``hif_*`` and ``msch_*`` credit cases; ``tb_wq_share``
+     - ``msch_credit``, ``msch_reserve``; ``tb_wq_share``
    * - R2-5
      - The per-partition sweep has to read every descriptor of the region to
        find a partition's pages.

@@ -2,11 +2,19 @@
 # ============================================================================
 # run_tests.sh : run every registered test and summarize
 # ============================================================================
-# A test listed in dv/known_failures.txt still runs and is reported, but its
-# failure does not fail the run. Any other failure does.
+# Tests of one unit share a simulation binary, so they run one after another
+# in a group named by the test's prefix; groups run side by side. A test
+# listed in dv/known_failures.txt still runs and is reported, but its failure
+# does not fail the run. Any other failure does.
 set -u
 cd "$(dirname "$0")/.."
 mkdir -p build/logs
+groups_max=${TEST_GROUPS:-4}
+
+if [[ $# -eq 0 ]]; then
+  echo "run_tests: no test registered" >&2
+  exit 1
+fi
 
 known=()
 if [[ -f dv/known_failures.txt ]]; then
@@ -22,31 +30,54 @@ is_known() {
   return 1
 }
 
-if [[ $# -eq 0 ]]; then
-  echo "run_tests: no test registered" >&2
-  exit 1
-fi
-
-passed=0; failed=0; known_failed=0; failures=()
-for t in "$@"; do
-  log="build/logs/$t.log"
+run_one() {
+  local t=$1 log="build/logs/$1.log" start
   start=$(date +%s)
   if make --no-print-directory "test-$t" > "$log" 2>&1 && grep -q "^TEST PASSED" "$log" \
      && ! grep -q "^TEST FAILED" "$log"; then
-    status=PASS; passed=$((passed + 1))
-  elif is_known "$t"; then
-    status="FAIL (known issue)"; known_failed=$((known_failed + 1))
+    echo PASS > "build/logs/$t.status"
   else
-    status=FAIL; failed=$((failed + 1)); failures+=("$t")
+    echo FAIL > "build/logs/$t.status"
   fi
-  printf '%-32s %-20s %4ss\n' "$t" "$status" "$(( $(date +%s) - start ))"
-  grep -h -E "^(THROUGHPUT|LATENCY|MEASURE)" "$log" | sed 's/^/    /'
+  echo "$(( $(date +%s) - start ))" > "build/logs/$t.time"
+}
+
+# Group by prefix, keeping the given order inside a group
+declare -A group_tests
+order=()
+for t in "$@"; do
+  g=${t%%_*}
+  [[ -z "${group_tests[$g]+x}" ]] && order+=("$g")
+  group_tests[$g]+="$t "
+  rm -f "build/logs/$t.status"
+done
+
+for g in "${order[@]}"; do
+  while [[ $(jobs -rp | wc -l) -ge $groups_max ]]; do sleep 1; done
+  ( for t in ${group_tests[$g]}; do run_one "$t"; done ) &
+done
+wait
+
+passed=0; failed=0; known_failed=0; failures=()
+for t in "$@"; do
+  status=$(cat "build/logs/$t.status" 2>/dev/null || echo FAIL)
+  if [[ "$status" == PASS ]]; then
+    shown=PASS; passed=$((passed + 1))
+  elif is_known "$t"; then
+    shown="FAIL (known issue)"; known_failed=$((known_failed + 1))
+  else
+    shown=FAIL; failed=$((failed + 1)); failures+=("$t")
+  fi
+  printf '%-32s %-20s %4ss\n' "$t" "$shown" "$(cat "build/logs/$t.time" 2>/dev/null || echo ?)"
+  grep -h -E "^(THROUGHPUT|LATENCY|MEASURE)" "build/logs/$t.log" 2>/dev/null | sed 's/^/    /'
 done
 
 for t in "${failures[@]}"; do
   echo "---- $t (last lines of build/logs/$t.log)"
   tail -n 25 "build/logs/$t.log"
 done
-[[ $known_failed -gt 0 ]] && echo "known issues failing: $known_failed (see dv/known_failures.txt)"
+if [[ $known_failed -gt 0 ]]; then
+  echo "known issues failing: $known_failed (listed in dv/known_failures.txt)"
+fi
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

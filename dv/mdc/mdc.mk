@@ -4,7 +4,8 @@
 
 MDC_TESTS := mdc_random mdc_random_err mdc_hit_miss mdc_evict mdc_nack mdc_fill_err mdc_wb_err \
              mdc_walk_clear mdc_poison mdc_update_rate mdc_reset mdc_random_int mdc_wb_order \
-             mdc_walk_traffic mdc_wb_err_remiss mdc_clear_traffic mdc_poison_fill_err
+             mdc_walk_traffic mdc_wb_err_remiss mdc_clear_traffic mdc_poison_fill_err \
+             mdc_stall_same_page
 MDC_SRC   := $(shell cat rtl/svr_common.f rtl/svr_mdc.f) $(shell cat rtl/svr_common_chk.f) \
              rtl/mdc/svr_mdc_chk.sv rtl/mdc/svr_mdc_data_chk.sv rtl/mdc/svr_mdc_mshr_chk.sv \
              rtl/mdc/svr_mdc_wb_chk.sv rtl/mdc/svr_mdc_int_chk.sv dv/mdc/tb_mdc.sv

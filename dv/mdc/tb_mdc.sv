@@ -447,8 +447,11 @@ module tb_mdc;
     end
   end
 
+  // ldec_hold forces svr_ldec not ready, for directed stalls
+  bit           ldec_hold;
+
   always @(posedge clk) begin
-    ldec_ready <= $urandom_range(99) < ldec_ready_pct;
+    ldec_ready <= !ldec_hold && $urandom_range(99) < ldec_ready_pct;
   end
 
   int unsigned trk_next;
@@ -645,6 +648,7 @@ module tb_mdc;
     clear_valid = 1'b0;
     clear_line  = '0;
     hold_wb_resp = 1'b0;
+    ldec_hold    = 1'b0;
     for (int p = 0; p < NumPart; p++) begin
       part_cfg[p] = '0;
       part_cfg[p].mshr_max = 5'd16;

@@ -794,6 +794,110 @@
     $display("clear_traffic: %0d outputs, %0d NACKs", outputs, nacks);
   endtask
 
+  // ==========================================================================
+  // Writes to one page while svr_ldec stalls and the update buffer drains
+  // ==========================================================================
+  // An update-buffer entry must not drain under an operation on its
+  // descriptor that carries an older bank read, or that operation decides on
+  // a stale descriptor and a class update is lost. Each case sends writes to
+  // different lines of one page back to back, optionally behind writes that
+  // fill the buffer and with a read of the page among them, and holds
+  // svr_ldec not ready for a while from a swept offset.
+  int unsigned stall_drain_under_read;
+  int unsigned stall_issue_held;
+  int unsigned stall_buffer_full;
+
+  always @(posedge clk) begin
+    if (rst_n && test_name == "mdc_stall_same_page") begin
+      if (u_dut.u_data.drain && u_dut.u_data.s4_read_q &&
+          u_dut.u_data.buf_idx_q[u_dut.u_data.drain_entry] == u_dut.u_data.s4_idx_q) begin
+        stall_drain_under_read++;
+      end
+      if (lcmp_valid && !lcmp_ready) stall_issue_held++;
+      if (!u_dut.room_ok) stall_buffer_full++;
+    end
+  end
+
+  task automatic stall_hold(input int trk, input int unsigned offset, input int unsigned cycles);
+    while (!ops.exists(trk)) @(posedge clk);
+    repeat (offset) @(posedge clk);
+    ldec_hold = 1'b1;
+    repeat (cycles) @(posedge clk);
+    ldec_hold = 1'b0;
+  endtask
+
+  task automatic test_stall_same_page();
+    localparam int unsigned Fillers = 8;
+    int unsigned fill_levels[5] = '{0, 4, 6, 7, 8};
+    logic [MemLineW-1:0] pages[4];
+    logic [MemLineW-1:0] fillers[Fillers];
+    int unsigned cases;
+    cases          = 0;
+    msch_ready_pct = 100;
+    ldec_ready_pct = 100;
+    gap_pct        = 0;
+    lat_min        = 20;
+    lat_max        = 40;
+
+    // target pages share set 0 with fillers from set 0 and from other sets,
+    // so drains compete with the target's bank reads
+    for (int i = 0; i < 4; i++) pages[i] = line_of(0, i);
+    for (int k = 0; k < 4; k++) fillers[k] = line_of(0, 4 + k);
+    for (int k = 4; k < Fillers; k++) fillers[k] = line_of(k, 0);
+    foreach (pages[i]) send_op(LopRead, pages[i], 0, '0);
+    foreach (fillers[k]) send_op(LopRead, fillers[k], 0, '0);
+    quiesce();
+    if (fills_total != 12) fail("setup: pages not cached");
+
+    for (int n = 2; n <= 8; n++) begin
+      for (int hold = 1; hold <= 10; hold++) begin
+        foreach (fill_levels[f]) begin
+          for (int rd = 0; rd < 2; rd++) begin
+            logic [MemLineW-1:0] page;
+            int unsigned         first_line;
+            int                  first_trk;
+            int unsigned         offset;
+            int unsigned         read_at;
+            page       = pages[cases % 4];
+            first_line = $urandom_range(63);
+            offset     = cases % 7;
+            read_at    = 1 + cases % (n - 1);
+
+            // fillers go first, so the buffer is full when the page arrives
+            for (int k = 0; k < int'(fill_levels[f]); k++) begin
+              send_op(LopWrite, fillers[k], $urandom_range(63), ClassW'($urandom_range(8)));
+            end
+
+            // every write changes its line, so a lost update shows
+            for (int w = 0; w < n; w++) begin
+              int unsigned line;
+              logic [ClassW-1:0] cls;
+              line = (first_line + w * 5) % 64;
+              cls  = ClassW'((int'(model_get(page).cls[line]) + 1 + $urandom_range(7)) % 9);
+              if (rd == 1 && w == int'(read_at)) send_op(LopRead, page, first_line, '0);
+              send_op(LopWrite, page, line, cls);
+              if (w == 0) first_trk = int'(drv_q[$].lop.trk);
+            end
+            send_op(LopRead, page, first_line, '0);
+            send_op(LopRead, page, (first_line + 5) % 64, '0);
+
+            stall_hold(first_trk, offset, hold);
+            quiesce();
+            cases++;
+          end
+        end
+      end
+      flush();
+      check_dram();
+    end
+    $display("stall_same_page: %0d cases, %0d outputs, %0d drains under an older bank read, %0d cycles issue held, %0d cycles issue held for buffer room",
+             cases, outputs, stall_drain_under_read, stall_issue_held, stall_buffer_full);
+    if (nacks != 0) fail("unexpected NACK");
+    if (stall_drain_under_read == 0) fail("no drain under an operation with an older bank read");
+    if (stall_issue_held == 0) fail("the stall never held issue");
+    if (stall_buffer_full == 0) fail("the update buffer never held issue");
+  endtask
+
   task automatic run_test();
     case (test_name)
       "mdc_random":      test_random();
@@ -813,6 +917,7 @@
       "mdc_wb_err_remiss": test_wb_err_remiss();
       "mdc_clear_traffic": test_clear_traffic();
       "mdc_poison_fill_err": test_poison_fill_err();
+      "mdc_stall_same_page": test_stall_same_page();
       default:           fail("unknown test");
     endcase
   endtask
