@@ -13,7 +13,7 @@ TB_TOP_C    := $(addprefix dv/model/,svr_format.c svr_desc.c svr_dpi.c svr_sb.c 
 TB_CHK_F    := $(wildcard rtl/svr_chk.f)
 TB_RTL_DEPS := $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
 TB_TESTS    := regs bursts partial race evict backpressure slverr region_switch reset \
-               errlog random throughput
+               errlog random throughput wq_share
 
 TESTS += tb_ddr_model $(addprefix tb_,$(TB_TESTS))
 

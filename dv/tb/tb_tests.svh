@@ -708,6 +708,175 @@
   endtask
 
   // ==========================================================================
+  // Write queue share: slow writes of one partition against others' reads
+  // ==========================================================================
+  // Partition 0 writes full lines to bank 0, each to another row, so that
+  // every write pays the conflict delay. Partitions 1 to 3 read single lines
+  // from the one open row of banks 1 to 31. Region 0 holds the read pages
+  // (page 2k and 2k+1 sit in bank k) and region 1 the written rows (page
+  // 64r sits in bank 0, row r).
+  localparam int WqRows      = 64;
+  localparam int WqReadPages = 64;
+  localparam int WqReadLimit = 40;
+  localparam int WqWriteMax  = 64;
+  localparam int WqWarmup    = 3000;
+  localparam int WqWindow    = 20000;
+  localparam int WqSeed      = 1234;
+
+  // +wq_share and +wq_conflict change the defaults for exploration only
+  int              wq_share    = 4;
+  int              wq_conflict = 400;
+  longint unsigned wq_issued[NumPart];
+  bit              wq_window = 1'b0;
+  longint unsigned wq_ar_stall;
+  int              wq_mem_writes = 0;
+  int              wq_mem_peak   = 0;
+
+  // AR stall cycles in the window, and memory writes in flight
+  always @(posedge clk) begin
+    if (wq_window && s_arvalid && !s_arready) wq_ar_stall++;
+    if (rst_n) begin
+      int count;
+      count = wq_mem_writes + int'(m_awvalid && m_awready) - int'(m_bvalid && m_bready);
+      wq_mem_writes <= count;
+      if (count > wq_mem_peak) wq_mem_peak <= count;
+    end
+  end
+
+  function automatic longint unsigned wq_done(int part, bit is_write);
+    return wq_issued[part] - longint'(is_write ? u_host.outstanding_writes(part)
+                                               : u_host.outstanding_reads(part));
+  endfunction
+
+  task automatic wq_reader(int part);
+    longint unsigned state = seed_of(WqSeed + part);
+    while (!stop_traffic) begin
+      if (u_host.outstanding_reads(part) < WqReadLimit) begin
+        longint unsigned page = 2 + next(state) % (WqReadPages - 2);
+        int              line = int'(next(state) % PageLines);
+        u_host.read(part * 64 + int'(next(state) % 64), host_addr(0, page, line), 0, 6, 1, part);
+        wq_issued[part]++;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic wq_writer(int part);
+    longint unsigned state = seed_of(WqSeed + 100 + part);
+    longint unsigned count = 0;
+    logic [511:0]    data[$];
+    logic [63:0]     strb[$];
+    while (!stop_traffic) begin
+      if (u_host.outstanding_writes(part) < WqWriteMax) begin
+        longint unsigned row  = count % WqRows;
+        int              line = int'((count / WqRows) % PageLines);
+        data.delete();
+        strb.delete();
+        data.push_back(make_line(KindRandom, state));
+        strb.push_back('1);
+        u_host.write(int'(next(state) % 64), host_addr(1, 64 * row, line), 0, 6, 1, part, data,
+                     strb);
+        wq_issued[part]++;
+        count++;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic wq_phase(bit stream, string label, output real rate);
+    longint unsigned start_cycle;
+    longint unsigned start_done[NumPart];
+    longint unsigned lines[NumPart];
+    longint unsigned total = 0;
+    real             latency;
+    stop_traffic = 1'b0;
+    wq_mem_peak  = 0;
+    for (int part = 0; part < 4; part++) wq_issued[part] = 0;
+    fork
+      wq_reader(1);
+      wq_reader(2);
+      wq_reader(3);
+      if (stream) wq_writer(0);
+      begin
+        clocks(WqWarmup);
+        for (int part = 0; part < 4; part++) start_done[part] = wq_done(part, part == 0);
+        u_host.reset_stats();
+        wq_ar_stall = 0;
+        wq_window   = 1'b1;
+        start_cycle = cycle;
+        clocks(WqWindow);
+        wq_window = 1'b0;
+        for (int part = 0; part < 4; part++) lines[part] = wq_done(part, part == 0) - start_done[part];
+        rate = real'(lines[1] + lines[2] + lines[3]) / real'(cycle - start_cycle);
+        latency = real'(u_host.lat_sum) / real'(u_host.lat_count);
+        $display("MEASURE tb_wq_share %s read_lines_per_cycle %0.4f over %0d cycles", label,
+                 rate, cycle - start_cycle);
+        $display("MEASURE tb_wq_share %s read_latency avg %0.1f min %0d max %0d cycles", label,
+                 latency, u_host.lat_min, u_host.lat_max);
+        $display("MEASURE tb_wq_share %s read_lines part1 %0d part2 %0d part3 %0d", label,
+                 lines[1], lines[2], lines[3]);
+        $display("MEASURE tb_wq_share %s part0_write_lines %0d ar_stall_cycles %0d", label,
+                 lines[0], wq_ar_stall);
+        $display("MEASURE tb_wq_share %s memory_writes_in_flight_peak %0d", label, wq_mem_peak);
+        stop_traffic = 1'b1;
+      end
+    join
+    stop_traffic = 1'b0;
+    quiesce();
+    if (stream && lines[0] == 0) fail("partition 0 completed no write in the window");
+    if (wq_mem_peak > wq_share)
+      fail($sformatf("%0d memory writes in flight with PART_WQ of partition 0 at %0d",
+                     wq_mem_peak, wq_share));
+  endtask
+
+  task automatic test_wq_share();
+    real idle_rate;
+    real stream_rate;
+    if ($value$plusargs("wq_share=%d", wq_share))
+      $display("tb_wq_share: PART_WQ of partition 0 set to %0d by plusarg", wq_share);
+    if ($value$plusargs("wq_conflict=%d", wq_conflict))
+      $display("tb_wq_share: conflict delay set to %0d by plusarg", wq_conflict);
+    u_ddr.set_bank(13, 18, 18, wq_conflict);
+
+    // The completion bound holds for at most 200 cycles downstream, and the
+    // conflict delay takes every write past that, so only the scoreboard's
+    // data checks and the watchdog stay on.
+    overdue_check = 1'b0;
+    for (int part = 0; part < 4; part++) part_limit[part] = WqWriteMax;
+
+    // read region, every line preloaded
+    region_setup(0, SvrModeBypass, BypassPage, WqReadPages, BypassFrame, 0);
+
+    // write region: only the written pages go to the scoreboard image
+    regions[1].used       = 1'b1;
+    regions[1].mode       = SvrModeBypass;
+    regions[1].base_page  = SparePage;
+    regions[1].pages      = 64 * WqRows;
+    regions[1].frame_base = SpareFrame;
+    regions[1].desc_base  = 0;
+    for (int row = 0; row < WqRows; row++) begin
+      for (int line = 0; line < PageLines; line++) begin
+        bit [511:0] value;
+        u_ddr.backdoor_read(longint'(data_addr(1, 64 * row, line)), value);
+        svr_sb_preload(longint'(data_addr(1, 64 * row, line)), value);
+      end
+    end
+    region_commit(1, 1'b1, SvrModeBypass, SparePage, SparePage + 64 * WqRows - 1, SpareFrame, 0);
+
+    csr_write(svr_part_addr(0, SVR_PART_WQ), wq_share);
+    check_reg(svr_part_addr(0, SVR_PART_WQ), wq_share, "PART_WQ of partition 0");
+
+    wq_phase(1'b0, "idle", idle_rate);
+    wq_phase(1'b1, "streaming", stream_rate);
+    $display("MEASURE tb_wq_share ratio %0.4f (streaming over idle, at least 0.95)",
+             stream_rate / idle_rate);
+    final_walk();
+    if (stream_rate < 0.95 * idle_rate)
+      fail($sformatf({"partitions 1 to 3 read %0.4f lines per cycle with partition 0 streaming, ",
+                      "below 95%% of %0.4f with it idle"}, stream_rate, idle_rate));
+  endtask
+
+  // ==========================================================================
   // Run control
   // ==========================================================================
   initial begin
@@ -750,6 +919,7 @@
       "tb_errlog":        test_errlog();
       "tb_random":        test_random();
       "tb_throughput":    test_throughput();
+      "tb_wq_share":      test_wq_share();
       default:            fail("unknown test");
     endcase
     $display("host: %0d R beats, %0d B, responses OKAY %0d EXOKAY %0d SLVERR %0d DECERR %0d",
@@ -761,5 +931,7 @@
     if (fail_count == 0) begin
       $display("TEST PASSED: %s", test_name);
       $finish;
+    end else begin
+      $fatal(1, "TEST FAILED: %s: %s", test_name, fail_text);
     end
   end
