@@ -243,8 +243,10 @@ module svr_hif_chk
   assert property (@(posedge clk_i) !rst_ni || !b_wait_q
       || (s_bvalid_o && s_bid_o == bid_q && s_bresp_o == bresp_q));
 
+  // Sampled at the falling edge, because in simulation a flop that powers up
+  // with the reset already low sees no reset edge before the first clock.
   a_reset_quiet :
-  assert property (@(posedge clk_i) rst_ni || !(s_arready_o || s_awready_o || s_wready_o
+  assert property (@(negedge clk_i) rst_ni || !(s_arready_o || s_awready_o || s_wready_o
       || s_rvalid_o || s_bvalid_o || hif_lcmp_valid_o || hif_disp_valid_o
       || hif_csr_err_valid_o || fence_done_o));
 
