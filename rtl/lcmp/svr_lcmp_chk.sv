@@ -47,8 +47,10 @@ module svr_lcmp_chk
   ));
 
 
+  // Sampled at the falling edge: flops held in reset from power-up take their
+  // reset value only at the first rising edge in simulation.
   a_reset_quiet :
-  assert property (@(posedge clk_i)
+  assert property (@(negedge clk_i)
     !rst_ni |-> !hif_lcmp_ready_o && !lcmp_mdc_valid_o && !lcmp_ldec_store_valid_o);
 
   // ==========================================================================

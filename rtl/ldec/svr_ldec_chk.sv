@@ -64,8 +64,10 @@ module svr_ldec_chk
   ));
 
 
+  // Sampled at the falling edge: flops held in reset from power-up take their
+  // reset value only at the first rising edge in simulation.
   a_reset_quiet :
-  assert property (@(posedge clk_i)
+  assert property (@(negedge clk_i)
     !rst_ni |-> !mdc_ldec_ready_o && !ldec_msch_valid_o && !ldec_hif_rd_valid_o &&
                 !ldec_hif_wr_valid_o && !ldec_csr_err_valid_o);
 
