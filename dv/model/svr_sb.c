@@ -170,6 +170,7 @@ static int          line_count;
 static int          line_cap;
 static sb_map64_t   page_map;
 static sb_map64_t   preload_map;
+static sb_map64_t   written_map;
 
 static sb_fifo_t    rd_fifo[SB_NUM_IDS];
 static sb_fifo_t    wr_fifo[SB_NUM_IDS];
@@ -262,6 +263,7 @@ void svr_sb_init(void) {
   map64_free(&line_map, 0);
   map64_free(&page_map, 1);
   map64_free(&preload_map, 1);
+  map64_free(&written_map, 0);
 
   for (int id = 0; id < SB_NUM_IDS; id++) {
     for (sb_burst_t *b = rd_fifo[id].head, *next; b; b = next) {
@@ -379,6 +381,54 @@ static const uint8_t *dram_initial(uint64_t dram_addr) {
 }
 
 /* ============================================================================
+ * DRAM written since its preload
+ * ============================================================================
+ */
+
+/* Keys are a home slot, one line's class field in a descriptor, or a whole
+ * descriptor. The set is kept by DRAM address because a region change can
+ * move a frame under another host line. */
+#define SB_WRITTEN_DESC (UINT64_C(1) << 62)
+#define SB_WRITTEN_PAGE (UINT64_C(1) << 61)
+
+/* A key back at its preload keeps its slot, because the map has no
+ * removal. A class field zeroed by a page clear is told apart from one
+ * holding an unknown class. */
+enum { SB_WR_CLEAN, SB_WR_WRITTEN, SB_WR_ZEROED };
+
+static char written_state_mark[3];
+
+static uint64_t written_data_key(const sb_map_t *map) {
+  return (map->data_addr & SB_DRAM_MASK) >> 6;
+}
+
+static uint64_t written_desc_key(const sb_map_t *map) {
+  uint64_t desc_line = map->desc_addr & SB_DRAM_MASK & ~UINT64_C(63);
+  return SB_WRITTEN_DESC | desc_line | (uint64_t)map->line_index;
+}
+
+static void written_set(uint64_t key, int state) {
+  if (state != SB_WR_CLEAN || map64_find(&written_map, key)) {
+    map64_insert(&written_map, key, &written_state_mark[state]);
+  }
+}
+
+static int written_get(uint64_t key) {
+  const char *mark = (const char *)map64_find(&written_map, key);
+  return mark ? (int)(mark - written_state_mark) : SB_WR_CLEAN;
+}
+
+static uint64_t written_page_key(const sb_map_t *map) {
+  return SB_WRITTEN_PAGE | ((map->desc_addr & SB_DRAM_MASK) >> 6);
+}
+
+static void written_mark_line(const sb_map_t *map) {
+  if (map->region < 0) return;
+  written_set(written_data_key(map), SB_WR_WRITTEN);
+  if (map->mode == SVR_MODE_CIP) written_set(written_desc_key(map), SB_WR_WRITTEN);
+}
+
+/* ============================================================================
  * Lines and pages
  * ============================================================================
  */
@@ -389,7 +439,7 @@ static void page_initial(sb_page_t *page, const sb_map_t *map) {
   page->poison_hard = 0;
   page->wb_error = 0;
   memset(page->initial_desc, 0, SVR_LINE_BYTES);
-  if (map && map->mode == SVR_MODE_CIP) {
+  if (map && map->mode == SVR_MODE_CIP && written_get(written_page_key(map)) != SB_WR_ZEROED) {
     memcpy(page->initial_desc, dram_initial(map->desc_addr), SVR_LINE_BYTES);
     if (svr_desc_get(page->initial_desc, SVR_DF_POISON, 0)) {
       page->poison_cycle = 0;
@@ -409,16 +459,30 @@ sb_page_t *sb_page_get(uint64_t host_page, const sb_map_t *map) {
   return page;
 }
 
-/* Host-visible value of a line from the DRAM content before traffic */
+/* Host-visible value of a line from the DRAM content before traffic. No
+ * data is converted on a region change, so DRAM written since its preload
+ * leaves the line unknown. */
 static void line_initial(sb_line_t *line) {
   memset(&line->base, 0, sizeof(line->base));
   line->base.known = SB_ALL_BYTES;
 
+  int data_state = SB_WR_CLEAN;
+  if (line->map.region >= 0) data_state = written_get(written_data_key(&line->map));
   if (line->map.mode == SVR_MODE_BYPASS) {
-    memcpy(line->base.data, dram_initial(line->map.data_addr), SVR_LINE_BYTES);
+    if (data_state != SB_WR_CLEAN) {
+      line->base.known = 0;
+    } else {
+      memcpy(line->base.data, dram_initial(line->map.data_addr), SVR_LINE_BYTES);
+    }
   } else if (line->map.mode == SVR_MODE_CIP) {
     sb_page_t *page = sb_page_get(line->key >> 6, &line->map);
+    int desc_state = written_get(written_desc_key(&line->map));
     int cls = (int)svr_desc_get(page->initial_desc, SVR_DF_CLS, line->map.line_index);
+    if (desc_state == SB_WR_ZEROED) cls = 0;
+    if (desc_state == SB_WR_WRITTEN || (data_state != SB_WR_CLEAN && cls != 0)) {
+      line->base.known = 0;
+      return;
+    }
     uint8_t stored[SVR_LINE_BYTES];
     memcpy(stored, dram_initial(line->map.data_addr), SVR_LINE_BYTES);
     if (cls >= 1 && cls <= 4) memset(stored + 32, 0, 32);
@@ -462,7 +526,16 @@ void svr_sb_preload_line(uint64_t dram_addr, const uint8_t data[SVR_LINE_BYTES])
   }
   memcpy(copy, data, SVR_LINE_BYTES);
 
-  /* A tracked line takes the new content while idle, else becomes unknown */
+  /* The DRAM line holds its preload again, as a home slot or a descriptor */
+  written_set(key, SB_WR_CLEAN);
+  written_set(SB_WRITTEN_PAGE | key, SB_WR_CLEAN);
+  for (int i = 0; i < SVR_PAGE_LINES; i++) {
+    written_set(SB_WRITTEN_DESC | (key << 6) | (uint64_t)i, SB_WR_CLEAN);
+  }
+
+  /* A tracked line takes the new content while idle, else becomes unknown.
+   * A write still open may land after the preload, so its line stays
+   * written. */
   if (line_count == 0) return;
   uint64_t host_line = 0;
   int kind = map_dram_addr(key << 6, &host_line);
@@ -477,6 +550,7 @@ void svr_sb_preload_line(uint64_t dram_addr, const uint8_t data[SVR_LINE_BYTES])
     if (line->nhist == 0 && line->nreads == 0) {
       line_initial(line);
     } else {
+      if (line->nhist > 0) written_mark_line(&line->map);
       line_forget(line);
     }
   }
@@ -494,7 +568,7 @@ int svr_sb_set_region(int index, int enable, int mode, uint64_t base_page, uint6
   region->desc_base = desc_base & 0xffffffu;
 
   /* Lines that now map elsewhere are derived again from the preloaded DRAM
-   * content when idle, and are unknown otherwise */
+   * content when idle and not written since, and are unknown otherwise */
   for (int i = 0; i < line_count; i++) {
     sb_line_t *line = line_list[i];
     sb_map_t now = sb_map_host_line(line->key);
@@ -516,6 +590,17 @@ int svr_sb_set_region(int index, int enable, int mode, uint64_t base_page, uint6
 void svr_sb_clear(uint64_t cycle, uint64_t host_addr) {
   uint64_t host_page = host_addr >> 12;
   (void)cycle;
+
+  /* The command rewrites the descriptor of a compress-in-place page */
+  sb_map_t map = sb_map_host_line(host_page << 6);
+  if (map.region >= 0 && map.mode == SVR_MODE_CIP) {
+    written_set(written_page_key(&map), SB_WR_ZEROED);
+    for (int i = 0; i < SVR_PAGE_LINES; i++) {
+      map.line_index = i;
+      written_set(written_desc_key(&map), SB_WR_ZEROED);
+    }
+  }
+
   sb_page_t *page = (sb_page_t *)map64_find(&page_map, host_page);
   if (page) {
     page->poison_cycle = SB_NEVER;
@@ -700,6 +785,7 @@ static sb_entry_t *line_append(sb_line_t *line) {
   sb_entry_t *entry = &line->hist[line->nhist++];
   memset(entry, 0, sizeof(*entry));
   entry->serial = ++write_serial;
+  written_mark_line(&line->map);
   return entry;
 }
 

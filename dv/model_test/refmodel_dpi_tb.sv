@@ -93,6 +93,23 @@ module refmodel_dpi_tb;
     check("sb final", svr_sb_final() == 1);
     check("sb count", svr_sb_count(0) == 2 && svr_sb_count(6) == 64);
 
+    // Line written and folded, then exposed by a switch to bypass
+    svr_sb_reset();
+    status = svr_sb_region(0, 1, SvrModeCip, 64'h100, 64'h1ff, 32'h1000, 32'h800);
+    desc   = '0;
+    status = svr_dpi_desc_set(desc, SvrDfCls, 3, 8);
+    svr_sb_preload(64'h80_0000, desc);
+    svr_sb_preload(64'h100_00c0, {64{8'hbf}});
+    status = svr_sb_aw(1, 3, 64'h10_00c0, 0, 6, 1, 0);
+    status = svr_sb_w(2, line, -1, 1);
+    status = svr_sb_b(4, 3, 0);
+    status = svr_sb_region(0, 1, SvrModeBypass, 64'h100, 64'h1ff, 32'h1000, 32'h0);
+    cls = svr_dpi_encode(line, payload);
+    payload[511:256] = {32{8'hbf}};
+    status = svr_sb_ar(2000, 7, 64'h10_00c0, 0, 6, 1, 0);
+    check("sb remap written", svr_sb_r(2004, 7, payload, 0, 1) == 0);
+    check("sb remap final", svr_sb_final() == 0);
+
     if (errors != 0) $fatal(1, "TEST FAILED: refmodel_dpi: %0d mismatches", errors);
     $display("TEST PASSED: refmodel_dpi");
     $finish;

@@ -458,6 +458,108 @@ static void test_preload(void) {
 }
 
 /* ============================================================================
+ * Region changes after traffic
+ * ============================================================================
+ */
+
+/* Full write, B, then a read that checks it and leaves the line idle */
+static void write_and_settle(uint64_t cycle, uint64_t addr, const uint8_t *data) {
+  expect("write settle", write_line(cycle, 1, addr, data, ALL), 0);
+  expect("b settle", svr_sb_on_b(cycle + 3, 1, SVR_RESP_OKAY), 0);
+  expect("ar settle", svr_sb_on_ar(cycle + 4, 2, addr, 0, 6, 1, 0), 0);
+  expect("r settle", svr_sb_on_r(cycle + 8, 2, data, SVR_RESP_OKAY, 1), 0);
+  sb_checks++;
+  if (sb_line_get(addr >> 6)->nhist != 0) {
+    sb_failures++;
+    fprintf(stderr, "  mismatch: history of an idle line was not folded\n");
+  }
+}
+
+static void test_remap_written(void) {
+  uint8_t desc[64], preload[64], data[64], stored[64], zero[64];
+  fill(zero, 0);
+  setup();
+
+  /* Page 10 line 3 preloaded raw, then written and folded */
+  memset(desc, 0, 64);
+  svr_desc_set(desc, SVR_DF_CLS, 3, 8);
+  for (int i = 0; i < 64; i++) preload[i] = (uint8_t)(0xbf - i);
+  svr_sb_preload_line(CIP_DESC(10), desc);
+  svr_sb_preload_line(CIP_HOME(10, 3), preload);
+  expect("ar preloaded", svr_sb_on_ar(1, 2, CIP_ADDR(10, 3), 0, 6, 1, 0), 0);
+  expect("r preloaded", svr_sb_on_r(4, 2, preload, SVR_RESP_OKAY, 1), 0);
+  for (int i = 0; i < 64; i++) data[i] = (uint8_t)(i < 8 ? 0 : 5 * i + 1);
+  write_and_settle(10, CIP_ADDR(10, 3), data);
+
+  /* Compress in place to bypass exposes the stored encoding of the write */
+  svr_sb_set_region(0, 1, SVR_MODE_BYPASS, 0x100, 0x1ff, 0x1000, 0);
+  memset(stored, 0, 64);
+  svr_encode(data, stored);
+  expect("ar exposed", svr_sb_on_ar(2000, 2, CIP_ADDR(10, 3), 0, 6, 1, 0), 0);
+  expect("r exposed", svr_sb_on_r(2004, 2, stored, SVR_RESP_OKAY, 1), 0);
+
+  /* An untouched line of the page still reads its preload */
+  svr_sb_preload_line(CIP_HOME(10, 4), preload);
+  expect("ar untouched", svr_sb_on_ar(2010, 2, CIP_ADDR(10, 4), 0, 6, 1, 0), 0);
+  expect("r untouched", svr_sb_on_r(2014, 2, preload, SVR_RESP_OKAY, 1), 0);
+  expect("ar untouched 2", svr_sb_on_ar(2015, 2, CIP_ADDR(10, 4), 0, 6, 1, 0), 0);
+  expect("r untouched wrong", svr_sb_on_r(2019, 2, zero, SVR_RESP_OKAY, 1), 1);
+
+  /* A descriptor preload keeps the line written since the data preload */
+  setup();
+  for (int i = 0; i < 64; i++) data[i] = (uint8_t)(7 * i + 3);
+  write_and_settle(10, CIP_ADDR(11, 2), data);
+  memset(desc, 0, 64);
+  svr_desc_set(desc, SVR_DF_CLS, 2, 8);
+  svr_sb_preload_line(CIP_DESC(11), desc);
+  memset(stored, 0, 64);
+  svr_encode(data, stored);
+  expect("ar new desc", svr_sb_on_ar(30, 2, CIP_ADDR(11, 2), 0, 6, 1, 0), 0);
+  expect("r new desc", svr_sb_on_r(34, 2, stored, SVR_RESP_OKAY, 1), 0);
+
+  /* A moved bypass frame carries the data written through the old mapping,
+   * and the frame it leaves keeps its preload */
+  setup();
+  fill(data, 0x4d);
+  write_and_settle(10, BYP_ADDR(12, 0), data);
+  svr_sb_set_region(1, 1, SVR_MODE_BYPASS, 0x200, 0x2ff, 0x2001, 0);
+  expect("ar moved", svr_sb_on_ar(40, 2, BYP_ADDR(11, 0), 0, 6, 1, 0), 0);
+  expect("r moved", svr_sb_on_r(44, 2, data, SVR_RESP_OKAY, 1), 0);
+  expect("ar left", svr_sb_on_ar(45, 2, BYP_ADDR(12, 0), 0, 6, 1, 0), 0);
+  expect("r left", svr_sb_on_r(49, 2, zero, SVR_RESP_OKAY, 1), 0);
+  expect("ar left 2", svr_sb_on_ar(50, 2, BYP_ADDR(12, 0), 0, 6, 1, 0), 0);
+  expect("r left stale", svr_sb_on_r(54, 2, data, SVR_RESP_OKAY, 1), 1);
+
+  /* Mapped back, the frame is derived from its preload again unless a data
+   * preload replaced it */
+  svr_sb_set_region(1, 1, SVR_MODE_BYPASS, 0x200, 0x2ff, 0x2000, 0);
+  expect("ar back", svr_sb_on_ar(60, 2, BYP_ADDR(12, 0), 0, 6, 1, 0), 0);
+  expect("r back", svr_sb_on_r(64, 2, data, SVR_RESP_OKAY, 1), 0);
+  svr_sb_preload_line(BYP_DRAM(12, 0), preload);
+  expect("ar reloaded", svr_sb_on_ar(70, 2, BYP_ADDR(12, 0), 0, 6, 1, 0), 0);
+  expect("r reloaded", svr_sb_on_r(74, 2, preload, SVR_RESP_OKAY, 1), 0);
+  expect("ar reloaded 2", svr_sb_on_ar(75, 2, BYP_ADDR(12, 0), 0, 6, 1, 0), 0);
+  expect("r reloaded stale", svr_sb_on_r(79, 2, data, SVR_RESP_OKAY, 1), 1);
+
+  /* A cleared descriptor stays zero when its page moves to other frames */
+  setup();
+  memset(desc, 0, 64);
+  svr_desc_set(desc, SVR_DF_CLS, 5, 8);
+  svr_desc_set(desc, SVR_DF_CLS, 6, 8);
+  svr_sb_preload_line(CIP_DESC(13), desc);
+  svr_sb_preload_line(((uint64_t)0x1100 + 13) * 4096 + 64 * 5, preload);
+  svr_sb_preload_line(((uint64_t)0x1100 + 13) * 4096 + 64 * 6, preload);
+  expect("ar before clear", svr_sb_on_ar(10, 2, CIP_ADDR(13, 5), 0, 6, 1, 0), 0);
+  expect("r before clear", svr_sb_on_r(14, 2, zero, SVR_RESP_OKAY, 1), 0);
+  svr_sb_clear(20, CIP_ADDR(13, 0));
+  svr_sb_set_region(0, 1, SVR_MODE_CIP, 0x100, 0x1ff, 0x1100, 0x800);
+  expect("ar cleared moved", svr_sb_on_ar(30, 2, CIP_ADDR(13, 5), 0, 6, 1, 0), 0);
+  expect("r cleared moved", svr_sb_on_r(34, 2, zero, SVR_RESP_OKAY, 1), 0);
+  expect("ar cleared untracked", svr_sb_on_ar(35, 2, CIP_ADDR(13, 6), 0, 6, 1, 0), 0);
+  expect("r cleared untracked", svr_sb_on_r(39, 2, preload, SVR_RESP_OKAY, 1), 1);
+}
+
+/* ============================================================================
  * History bound
  * ============================================================================
  */
@@ -781,6 +883,7 @@ int refmodel_sb_tests(int *checks) {
   test_bursts();
   test_injects();
   test_preload();
+  test_remap_written();
   test_history();
   test_walk();
   test_random_traffic();
