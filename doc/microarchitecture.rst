@@ -185,8 +185,13 @@ none                                      issued normally
 queued, strobes cover the bytes read      answered from the write RAM, no DRAM access
 (bytes 0 to 31 narrow, 0 to 63 full)
 queued, strobes do not cover              waits for the write's BRESP, and the write becomes urgent
+queued ``age_max`` cycles, strobes cover  waits for the write's BRESP
 already issued                            waits for the write's BRESP
 ========================================  ==========================================================
+
+An old write takes no further forwarded reads, so that a stream of reads
+to its line cannot hold it back. Forwarded reads take the write RAM in
+round-robin order of their entries.
 
 Coverage is tracked per 32-byte half. After a merge it is the union of the
 halves either write covered until the merged strobes are written in E3, so
@@ -204,7 +209,10 @@ and no read of the line is queued after it. The newer bytes replace the
 older ones by strobes, and the entry takes the newer tag, context and
 priority. The merged write's entry and its credit are returned at once, and
 the older tag gets no ``msch_wr`` response. Writes from ``svr_mdc`` never
-merge and are never merged into.
+merge and are never merged into. A merge holds the host write RAM read port
+in its E2 cycle. When that kept a launch or a forward off the port, the
+next host write does not merge and takes an entry of its own, so a stream
+of merging writes cannot hold the port.
 
 4.4 Selection
 -------------
@@ -242,7 +250,8 @@ read is waiting. Draining starts when the queued (not yet issued) writes
 reach ``wq_high`` and stops when they fall to ``wq_low``. While draining,
 a read other than an old one is launched only in a cycle where no write
 can be. A stream of reads issues one read per cycle, and a drain issues
-one write per cycle.
+one write per cycle. Each W beat is offered in launch order as soon as its
+data is read, and it never waits for AWREADY.
 
 4.5 Returns and credits
 -----------------------

@@ -40,6 +40,10 @@ module tb_msch;
 
   logic                  awvalid;
   logic                  awready;
+  logic                  awready_mem;
+  logic                  aw_gate;
+  bit                    aw_waits_w;   // memory raises AWREADY only once it sees the W beat
+  int                    w_lead;       // W beats accepted ahead of their AW
   logic [MemWidW-1:0]    awid;
   logic [MemAddrW-1:0]   awaddr;
   logic [7:0]            awlen;
@@ -124,8 +128,8 @@ module tb_msch;
   svr_ddr_model u_ddr (
     .clk_i      (clk),
     .rst_ni     (rst_n),
-    .m_awvalid_i(awvalid),
-    .m_awready_o(awready),
+    .m_awvalid_i(awvalid && aw_gate),
+    .m_awready_o(awready_mem),
     .m_awid_i   (awid),
     .m_awaddr_i (awaddr),
     .m_awlen_i  (awlen),
@@ -154,6 +158,15 @@ module tb_msch;
     .m_rresp_o  (rresp),
     .m_rlast_o  (rlast)
   );
+
+  // A legal AXI slave may wait for WVALID before it raises AWREADY
+  assign aw_gate = !aw_waits_w || wvalid || w_lead > 0;
+  assign awready = awready_mem && aw_gate;
+
+  always @(posedge clk) begin
+    if (!rst_n) w_lead <= 0;
+    else w_lead <= w_lead + int'(wvalid && wready) - int'(awvalid && awready);
+  end
 
   // ==========================================================================
   // Test state

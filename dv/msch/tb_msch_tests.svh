@@ -420,6 +420,81 @@
     report("reset");
   endtask
 
+  // a stream of host writes that merge every cycle, beside a queued write and its read
+  task automatic test_merge_stream();
+    longint a = make_line(10, 3, 1);
+    longint b = make_line(10, 4, 2);
+    item_t  item;
+    item = make_item(Host, 1'b1, 1'b0, a, PrioShare, 0);
+    item.wdata.strb = 64'h0000_0000_0000_ffff;
+    add(Host, item);
+    add(Host, make_item(Host, 1'b0, 1'b0, a, PrioShare, 0));
+    for (int i = 0; i < 3000; i++) begin
+      add(Host, make_item(Host, 1'b1, 1'b0, b, PrioShare, 0));
+    end
+    wait_idle(20000);
+    check_image();
+    if (!aw_to_line.exists(b) || aw_to_line[b] > 1500) fail("writes to one line did not merge");
+    report("merge stream");
+  endtask
+
+  // a forwarded read beside a stream of host write launches
+  task automatic test_fwd_launch();
+    longint a = make_line(11, 3, 1);
+    item_t  item;
+    u_ddr.set_latency(10);
+    latency = 10;
+    for (int i = 0; i < 400; i++) begin
+      add(Host, make_item(Host, 1'b1, 1'b0, make_line(12, 1 + i, 0), PrioShare, 0));
+    end
+    add(Host, make_item(Host, 1'b1, 1'b0, a, PrioShare, 0));
+    item = make_item(Mdc, 1'b0, 1'b0, a, PrioShare, 0);
+    item.after = seq;
+    add(Mdc, item);
+    for (int i = 0; i < 3000; i++) begin
+      add(Host, make_item(Host, 1'b1, 1'b0, make_line(13 + i % 8, 1 + i / 8, i % 4), PrioShare,
+                          0));
+    end
+    wait_idle(20000);
+    check_image();
+    if (ar_to_line.exists(a)) fail("read of a fully written line went to DRAM");
+    report("forward beside launches");
+  endtask
+
+  // forwarded reads of one line keep arriving while a read of another line waits to forward
+  task automatic test_fwd_fair();
+    longint a = make_line(14, 3, 1);
+    longint b = make_line(14, 3, 2);
+    add(Host, make_item(Host, 1'b1, 1'b0, a, PrioShare, 0));
+    add(Host, make_item(Host, 1'b1, 1'b0, b, PrioShare, 0));
+    for (int i = 0; i < 50; i++) add(Host, make_item(Host, 1'b0, 1'b0, a, PrioShare, 0));
+    add(Host, make_item(Host, 1'b0, 1'b0, b, PrioShare, 0));
+    for (int i = 0; i < 3000; i++) add(Host, make_item(Host, 1'b0, 1'b0, a, PrioShare, 0));
+    wait_idle(40000);
+    check_image();
+    if (forwarded < 50) fail($sformatf("only %0d reads forwarded", forwarded));
+    report("forwarding order");
+  endtask
+
+  // a read forwarded from a write that later fails keeps the written data
+  task automatic test_fwd_slverr();
+    item_t item;
+    for (int i = 0; i < 4; i++) begin
+      longint line = make_line(15, 1, i);
+      u_ddr.inject_error(1'b1, line << LineOffW, 1);
+      wr_err_left[line] = 1;
+      add(Host, make_item(Host, 1'b1, i % 2 == 1, line, PrioShare, 0));
+      item = make_item(i < 2 ? Host : Mdc, 1'b0, i % 2 == 1, line, PrioShare, 0);
+      item.after = seq;
+      add(i < 2 ? Host : Mdc, item);
+      add(Host, make_item(Host, 1'b0, 1'b0, far_line(i), PrioShare, 0));
+    end
+    wait_idle(20000);
+    check_image();
+    if (forwarded < 4) fail($sformatf("%0d of 4 reads forwarded", forwarded));
+    report("forward from a failing write");
+  endtask
+
   task automatic run_test();
     reset_dut();
     unique case (test_name)
@@ -441,6 +516,14 @@
       "msch_slverr":    test_slverr();
       "msch_stream":    test_stream();
       "msch_reset":     test_reset();
+      "msch_merge_stream": test_merge_stream();
+      "msch_fwd_launch":   test_fwd_launch();
+      "msch_fwd_fair":     test_fwd_fair();
+      "msch_fwd_slverr":   test_fwd_slverr();
+      "msch_aw_w": begin
+        aw_waits_w = 1'b1;
+        test_random(2000);
+      end
       default:          fail("unknown test");
     endcase
     if (beat_rd != ar_count || beat_wr != aw_count) begin

@@ -106,6 +106,7 @@ module svr_msch
   logic             [ WrqDepth-1:0]               wr_issued;
   logic             [ WrqDepth-1:0]               wr_host;
   logic             [ WrqDepth-1:0]               wr_urgent;
+  logic             [ WrqDepth-1:0]               wr_old;
   logic             [ WrqDepth-1:0]               wr_fwd_zero;
   logic             [ WrqDepth-1:0]               wr_cov_lo;
   logic             [ WrqDepth-1:0]               wr_cov_hi;
@@ -118,6 +119,7 @@ module svr_msch
   svr_msch_wr_cmt_t [NumClient-1:0]               wr_cmt;
   svr_msch_wline_t  [NumClient-1:0]               wr_cmt_wline;
   logic             [NumClient-1:0]               merge_rsv;
+  logic             [NumClient-1:0]               rsv_yield;
   logic             [NumClient-1:0]               urgent_set;
   logic             [NumClient-1:0]               fwd_inc;
   logic             [NumClient-1:0][  WrIdxW-1:0] rd_widx;
@@ -205,6 +207,7 @@ module svr_msch
       .cmp_line_o     (cmp_line),
       .rd_match_i     (rd_match),
       .wr_match_i     (wr_match),
+      .rsv_yield_i    (rsv_yield),
       .rd_valid_i     (rd_valid),
       .rd_blk_i       (rd_blk),
       .rd_done_i      (rd_done),
@@ -213,6 +216,7 @@ module svr_msch
       .wr_issued_i    (wr_issued),
       .wr_host_i      (wr_host),
       .wr_urgent_i    (wr_urgent),
+      .wr_old_i       (wr_old),
       .wr_fwd_zero_i  (wr_fwd_zero),
       .wr_cov_lo_i    (wr_cov_lo),
       .wr_cov_hi_i    (wr_cov_hi),
@@ -293,12 +297,14 @@ module svr_msch
       .issued_o        (wr_issued),
       .host_o          (wr_host),
       .urgent_o        (wr_urgent),
+      .old_o           (wr_old),
       .fwd_zero_o      (wr_fwd_zero),
       .cov_lo_o        (wr_cov_lo),
       .cov_hi_o        (wr_cov_hi),
       .cmt_i           (wr_cmt),
       .cmt_wline_i     (wr_cmt_wline),
       .merge_rsv_i     (merge_rsv),
+      .rsv_yield_o     (rsv_yield),
       .urgent_set_i    (urgent_set),
       .fwd_inc_i       (fwd_inc),
       .rd_widx_i       (rd_widx),

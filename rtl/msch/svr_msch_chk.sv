@@ -5,6 +5,7 @@
 /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset
 module svr_msch_chk
   import svr_pkg::*;
+  import svr_msch_pkg::*;
 (
     input logic                clk_i,
     input logic                rst_ni,
@@ -39,7 +40,26 @@ module svr_msch_chk
     input logic [         1:0] m_arburst_o,
     input logic                m_rready_o,
     input logic                w_fifo_push,
-    input logic                w_fifo_ready
+    input logic                w_fifo_ready,
+
+    // client payloads and queue state
+    input svr_dreq_t                                  ldec_msch_req_i,
+    input svr_dreq_t                                  mdc_msch_req_i,
+    input logic                                       m_bvalid_i,
+    input logic             [  MemWidW-1:0]           m_bid_i,
+    input logic                                       m_rvalid_i,
+    input logic             [  MemRidW-1:0]           m_rid_i,
+    input logic             [ RdqDepth-1:0]           rd_valid_q,
+    input logic             [ RdqDepth-1:0]           rd_issued_q,
+    input logic             [ WrqDepth-1:0]           wr_valid_q,
+    input logic             [ WrqDepth-1:0]           wr_issued_q,
+    input logic             [ WrqDepth-1:0][RdIdxW:0] wr_rd_cnt_q,
+    input logic             [ WrqDepth-1:0][RdIdxW:0] wr_fwd_cnt_q,
+    input logic                                       rd_cnt_dec,
+    input logic             [   WrIdxW-1:0]           rd_cnt_dec_idx,
+    input logic                                       fwd_dec,
+    input logic             [   WrIdxW-1:0]           fwd_dec_idx,
+    input svr_msch_wr_cmt_t [NumClient-1:0]           wr_cmt
 );
 
   // ==========================================================================
@@ -61,11 +81,26 @@ module svr_msch_chk
       }
   ));
 
+  // Sampled at the falling edge: flops held in reset from power-up take their
+  // reset value only at the first rising edge in simulation.
   a_idle_in_reset :
-  assert property (@(posedge clk_i)
+  assert property (@(negedge clk_i)
     !rst_ni |-> !m_awvalid_o && !m_wvalid_o && !m_arvalid_o && !msch_rd_valid_o
                 && !msch_wr_valid_o && !msch_hif_wcredit_valid_o && !ldec_msch_ready_o
                 && !mdc_msch_ready_o);
+
+  // clients hold a refused request unchanged
+  a_ldec_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ldec_msch_valid_i && !ldec_msch_ready_o |=> ldec_msch_valid_i && $stable(
+      ldec_msch_req_i
+  ));
+
+  a_mdc_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mdc_msch_valid_i && !mdc_msch_ready_o |=> mdc_msch_valid_i && $stable(
+      mdc_msch_req_i
+  ));
 
   a_no_x_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ldec_msch_valid_i |-> !$isunknown(
@@ -109,12 +144,44 @@ module svr_msch_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) m_wvalid_o |-> m_wlast_o);
 
   a_resp_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> (m_rready_o && m_bready_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> (m_rready_o && m_bready_o));
 
   a_w_fifo_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_fifo_push |-> w_fifo_ready);
 
-  // W data never runs ahead of its address
+  // ==========================================================================
+  // Queue invariants
+  // ==========================================================================
+  // every response names an entry that was issued and is still held
+  a_b_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_bvalid_i && m_bready_o |-> wr_valid_q[m_bid_i] && wr_issued_q[m_bid_i]);
+
+  a_r_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_rvalid_i && m_rready_o |-> rd_valid_q[m_rid_i] && rd_issued_q[m_rid_i]);
+
+  // hazard counters never wrap
+  a_rd_cnt_floor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_cnt_dec |-> wr_rd_cnt_q[rd_cnt_dec_idx] != '0);
+
+  a_fwd_cnt_floor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fwd_dec |-> wr_fwd_cnt_q[fwd_dec_idx] != '0);
+
+  // a merge lands only on a queued host entry
+  for (genvar c = 0; c < NumClient; c++) begin : g_merge
+    a_merge_queued :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_cmt[c].valid && wr_cmt[c].merge |-> wr_valid_q[wr_cmt[c].idx]
+        && !wr_issued_q[wr_cmt[c].idx] && wr_cmt[c].idx != wr_cmt[c].own_idx);
+  end
+
+  // W beats follow launched writes in order. Only one AW waits at a time, so
+  // W may lead the AW handshakes by at most the AW now presented.
   int aw_count;
   int w_count;
 
@@ -128,9 +195,15 @@ module svr_msch_chk
     end
   end
 
-  a_w_after_aw :
+  a_w_after_launch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_wvalid_o && m_wready_i |-> w_count < aw_count);
+    m_wvalid_o && m_wready_i |-> w_count < aw_count + int'(m_awvalid_o));
+
+  // WVALID must not wait for AWREADY; its data is read a cycle after launch
+  a_w_not_behind_aw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_awvalid_o && !m_awready_i && $past(
+      m_awvalid_o && !m_awready_i
+  ) && w_count == aw_count |-> m_wvalid_o);
 
 endmodule
 
@@ -168,5 +241,22 @@ bind svr_msch svr_msch_chk u_svr_msch_chk (
     .m_arburst_o             (m_arburst_o),
     .m_rready_o              (m_rready_o),
     .w_fifo_push             (u_issue.wdata_valid_i),
-    .w_fifo_ready            (u_issue.w_in_ready)
+    .w_fifo_ready            (u_issue.w_in_ready),
+    .ldec_msch_req_i         (ldec_msch_req_i),
+    .mdc_msch_req_i          (mdc_msch_req_i),
+    .m_bvalid_i              (m_bvalid_i),
+    .m_bid_i                 (m_bid_i),
+    .m_rvalid_i              (m_rvalid_i),
+    .m_rid_i                 (m_rid_i),
+    .rd_valid_q              (u_rdq.valid_q),
+    .rd_issued_q             (u_rdq.issued_q),
+    .wr_valid_q              (u_wrq.valid_q),
+    .wr_issued_q             (u_wrq.issued_q),
+    .wr_rd_cnt_q             (u_wrq.rd_cnt_q),
+    .wr_fwd_cnt_q            (u_wrq.fwd_cnt_q),
+    .rd_cnt_dec              (rd_cnt_dec),
+    .rd_cnt_dec_idx          (rd_cnt_dec_idx),
+    .fwd_dec                 (fwd_dec),
+    .fwd_dec_idx             (fwd_dec_idx),
+    .wr_cmt                  (wr_cmt)
 );

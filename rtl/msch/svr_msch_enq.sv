@@ -6,11 +6,11 @@ module svr_msch_enq
   import svr_pkg::*;
   import svr_msch_pkg::*;
 (
-    input logic       clk_i,
-    input logic       rst_ni,
-    input logic [5:0] bank_lsb_i,
-    input logic [5:0] row_lsb_i,
-    input logic [4:0] row_bits_i,
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic [ BitPosW-1:0] bank_lsb_i,
+    input logic [ BitPosW-1:0] row_lsb_i,
+    input logic [RowBitsW-1:0] row_bits_i,
 
     // clients
     input  logic       [NumClient-1:0] valid_i,
@@ -30,6 +30,7 @@ module svr_msch_enq
     output logic [NumClient-1:0][MemLineW-1:0] cmp_line_o,
     input  logic [NumClient-1:0][RdqDepth-1:0] rd_match_i,
     input  logic [NumClient-1:0][WrqDepth-1:0] wr_match_i,
+    input  logic [NumClient-1:0]               rsv_yield_i,
 
     // queue state seen in stage E2
     input logic [RdqDepth-1:0]           rd_valid_i,
@@ -40,6 +41,7 @@ module svr_msch_enq
     input logic [WrqDepth-1:0]           wr_issued_i,
     input logic [WrqDepth-1:0]           wr_host_i,
     input logic [WrqDepth-1:0]           wr_urgent_i,
+    input logic [WrqDepth-1:0]           wr_old_i,
     input logic [WrqDepth-1:0]           wr_fwd_zero_i,
     input logic [WrqDepth-1:0]           wr_cov_lo_i,
     input logic [WrqDepth-1:0]           wr_cov_hi_i,
@@ -195,14 +197,18 @@ module svr_msch_enq
     end
   end
 
-  // the host RAM read port is held in E2 for a write that may merge
+  // The host RAM read port is held in E2 for a write that may merge. After a
+  // held cycle that kept a launch or forward off the port, the next write is
+  // not held and does not merge, so that a stream of merging writes cannot
+  // lock the port.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       merge_rsv_o <= '0;
     end else begin
       for (int c = 0; c < NumClient; c++) begin
         merge_rsv_o[c] <= c == ClientHost && e1_valid_q[c] && e1_req_q[c].write
-            && (|wr_match_i[c] || |e1_prev_match[c] || |e1_same_match[c]);
+            && (|wr_match_i[c] || |e1_prev_match[c] || |e1_same_match[c])
+            && !rsv_yield_i[c];
       end
     end
   end
@@ -244,6 +250,7 @@ module svr_msch_enq
       logic                          cand_issued;
       logic                          cand_host;
       logic                          cand_urgent;
+      logic                          cand_old;
       logic                          cand_fwd_zero;
       logic                          cand_cov_lo;
       logic                          cand_cov_hi;
@@ -283,7 +290,10 @@ module svr_msch_enq
           cand_idx = prev_wr_idx_q[o];
         end
       end
-      cand_same = 1'b0;
+      cand_same   = 1'b0;
+      cand_host   = 1'b0;
+      cand_cov_lo = 1'b0;
+      cand_cov_hi = 1'b0;
       for (int o = 0; o < NumClient; o++) begin
         if (o < c && e2_same_match_q[c][o] && res_write[o]) begin
           cand        = 1'b1;
@@ -302,6 +312,7 @@ module svr_msch_enq
       cand_live     = cand && (cand_same || !wr_free_vec[cand_idx]);
       cand_issued   = !cand_same && (wr_issued_i[cand_idx] || wr_launch_vec[cand_idx]);
       cand_urgent   = !cand_same && wr_urgent_i[cand_idx];
+      cand_old      = !cand_same && wr_old_i[cand_idx];
       cand_fwd_zero = cand_same || wr_fwd_zero_i[cand_idx];
 
       // older reads of the line that no queued write waits for yet
@@ -339,8 +350,10 @@ module svr_msch_enq
       rd_cmt_o[c].idx = e2_rd_idx_q[c];
       rd_cmt_o[c].ent = ent;
       rd_cmt_o[c].meta = meta;
-      rd_cmt_o[c].wait_wr = cand_live && (cand_issued || !covered);
-      rd_cmt_o[c].fwd = cand_live && !cand_issued && covered;
+      // An old write takes no more forwarded reads, so that a stream of
+      // reads to its line cannot hold it back.
+      rd_cmt_o[c].wait_wr = cand_live && (cand_issued || !covered || cand_old);
+      rd_cmt_o[c].fwd = cand_live && !cand_issued && covered && !cand_old;
       rd_cmt_o[c].wr_idx = cand_idx;
       urgent_set_o[c] = rd_cmt_o[c].valid && cand_live && !cand_issued && !covered;
       fwd_inc_o[c] = rd_cmt_o[c].valid && rd_cmt_o[c].fwd;

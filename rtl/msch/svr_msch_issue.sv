@@ -6,11 +6,11 @@ module svr_msch_issue
   import svr_pkg::*;
   import svr_msch_pkg::*;
 (
-    input logic            clk_i,
-    input logic            rst_ni,
-    input logic [     6:0] wq_high_i,
-    input logic [     6:0] wq_low_i,
-    input logic [RunW-1:0] run_max_i,
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic [WqLevelW-1:0] wq_high_i,
+    input logic [WqLevelW-1:0] wq_low_i,
+    input logic [    RunW-1:0] run_max_i,
 
     // read candidate
     input  logic                       rd_pick_valid_i,
@@ -76,7 +76,6 @@ module svr_msch_issue
 
   localparam int unsigned WFifoDepth = 4;
   localparam int unsigned WCountW = $clog2(WFifoDepth + 1);
-  localparam int unsigned AheadW = 4;
   localparam logic [2:0] SizeNarrow = 3'd5;
   localparam logic [2:0] SizeLine = 3'd6;
   localparam logic [1:0] BurstIncr = 2'b01;
@@ -217,17 +216,13 @@ module svr_msch_issue
   // ==========================================================================
   // W channel
   // ==========================================================================
-  // W leaves only after its AW was accepted in an earlier cycle, so WVALID
-  // never depends on AWREADY.
+  // W is offered as soon as its data is read, in launch order, and never
+  // waits for AWREADY. A slave may hold AWREADY until it sees WVALID, so a W
+  // held behind its AW handshake would deadlock such a slave.
   /* verilator lint_off UNUSEDSIGNAL */  // room is reserved at launch, the checker asserts it
-  logic                         w_in_ready;
+  logic            w_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            [AheadW-1:0] ahead_q;
-  logic                         w_out_valid;
-  logic                         w_go;
-  svr_msch_wline_t              w_out;
-  logic                         aw_fire;
-  logic                         w_fire;
+  svr_msch_wline_t w_out;
 
   svr_fifo #(
       .Width(WLineW),
@@ -238,29 +233,15 @@ module svr_msch_issue
       .in_valid_i (wdata_valid_i),
       .in_ready_o (w_in_ready),
       .in_data_i  (wdata_i),
-      .out_valid_o(w_out_valid),
-      .out_ready_i(m_wready_i && w_go),
+      .out_valid_o(m_wvalid_o),
+      .out_ready_i(m_wready_i),
       .out_data_o (w_out),
       .count_o    (w_count)
   );
 
-  assign w_go       = ahead_q != '0;
-  assign m_wvalid_o = w_out_valid && w_go;
-  assign m_wdata_o  = w_out.data;
-  assign m_wstrb_o  = w_out.strb;
-  assign m_wlast_o  = 1'b1;
-  assign aw_fire    = m_awvalid_o && m_awready_i;
-  assign w_fire     = m_wvalid_o && m_wready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ahead_q <= '0;
-    end else if (aw_fire && !w_fire) begin
-      ahead_q <= ahead_q + 1'b1;
-    end else if (w_fire && !aw_fire) begin
-      ahead_q <= ahead_q - 1'b1;
-    end
-  end
+  assign m_wdata_o = w_out.data;
+  assign m_wstrb_o = w_out.strb;
+  assign m_wlast_o = 1'b1;
 
   // ==========================================================================
   // Beat count

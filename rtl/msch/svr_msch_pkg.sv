@@ -46,6 +46,11 @@ package svr_msch_pkg;
   localparam int unsigned RunW = 4;
   localparam int unsigned GroupSize = 16;
 
+  // configuration field widths
+  localparam int unsigned BitPosW = 6;
+  localparam int unsigned RowBitsW = 5;
+  localparam int unsigned WqLevelW = 7;
+
   // Selection levels, highest first
   localparam int unsigned NumLevel = 8;
   localparam int unsigned LevelW = 3;

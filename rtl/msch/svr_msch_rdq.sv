@@ -221,8 +221,8 @@ module svr_msch_rdq
 
     assign in_range_rd = in_range(int'(meta_rd_idx_i), RdBase[c], RdSize[c]);
     assign in_range_wr = cmt_i[c].valid;
-    assign wr_addr = AddrW'(cmt_i[c].idx - RdIdxW'(RdBase[c]));
-    assign rd_addr = AddrW'(meta_rd_idx_i - RdIdxW'(RdBase[c]));
+    assign wr_addr = AddrW'(int'(cmt_i[c].idx) - int'(RdBase[c]));
+    assign rd_addr = AddrW'(int'(meta_rd_idx_i) - int'(RdBase[c]));
 
     svr_ram_1r1w #(
         .Words(Words),
@@ -284,16 +284,26 @@ module svr_msch_rdq
   // ==========================================================================
   // Forwarding pick
   // ==========================================================================
-  always_comb begin
-    fwd_valid_o = 1'b0;
-    fwd_idx_o   = '0;
-    for (int i = RdqDepth - 1; i >= 0; i--) begin
-      if (valid_q[i] && fwd_q[i] && !issued_q[i]) begin
-        fwd_valid_o = 1'b1;
-        fwd_idx_o   = RdIdxW'(i);
-      end
-    end
-  end
+  // Round robin over the entries, because freed entries are taken again
+  // lowest first and a fixed order would starve a high entry.
+  logic [RdqDepth-1:0] fwd_req;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the index of the grant is used
+  logic [RdqDepth-1:0] fwd_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign fwd_req = valid_q & fwd_q & ~issued_q;
+
+  svr_rr_arb #(
+      .N(RdqDepth)
+  ) u_fwd_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (fwd_req),
+      .ack_i      (fwd_take_i),
+      .gnt_o      (fwd_gnt),
+      .gnt_idx_o  (fwd_idx_o),
+      .gnt_valid_o(fwd_valid_o)
+  );
 
   assign fwd_widx_o      = widx_q[fwd_idx_o];
   assign done_blk_o      = blk_q[done_idx_i];

@@ -119,7 +119,8 @@ module svr_msch_ret
   logic [   WaitW-1:0] wait_q;
   logic                take_fwd;
 
-  assign fwd_req_o = fwd_valid_i && !fwd_busy_q && !hold_valid_q;
+  // the next line may be read in the cycle the held one leaves
+  assign fwd_req_o = fwd_valid_i && !fwd_busy_q && (!hold_valid_q || take_fwd);
   assign take_fwd  = hold_valid_q && !r_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -24,17 +24,19 @@ module svr_msch_wrq
     output logic [WrqDepth-1:0] issued_o,
     output logic [WrqDepth-1:0] host_o,
     output logic [WrqDepth-1:0] urgent_o,
+    output logic [WrqDepth-1:0] old_o,
     output logic [WrqDepth-1:0] fwd_zero_o,
     output logic [WrqDepth-1:0] cov_lo_o,
     output logic [WrqDepth-1:0] cov_hi_o,
 
     // commit from stage E2
-    input svr_msch_wr_cmt_t [NumClient-1:0]             cmt_i,
-    input svr_msch_wline_t  [NumClient-1:0]             cmt_wline_i,
-    input logic             [NumClient-1:0]             merge_rsv_i,
-    input logic             [NumClient-1:0]             urgent_set_i,
-    input logic             [NumClient-1:0]             fwd_inc_i,
-    input logic             [NumClient-1:0][WrIdxW-1:0] rd_widx_i,
+    input  svr_msch_wr_cmt_t [NumClient-1:0]             cmt_i,
+    input  svr_msch_wline_t  [NumClient-1:0]             cmt_wline_i,
+    input  logic             [NumClient-1:0]             merge_rsv_i,
+    output logic             [NumClient-1:0]             rsv_yield_o,
+    input  logic             [NumClient-1:0]             urgent_set_i,
+    input  logic             [NumClient-1:0]             fwd_inc_i,
+    input  logic             [NumClient-1:0][WrIdxW-1:0] rd_widx_i,
 
     // reads done
     input logic              rd_cnt_dec_i,
@@ -125,6 +127,7 @@ module svr_msch_wrq
   assign issued_o = issued_q;
   assign host_o   = host_q;
   assign urgent_o = urgent_q;
+  assign old_o    = old_q;
   assign cov_lo_o = cov_lo_q;
   assign cov_hi_o = cov_hi_q;
 
@@ -147,7 +150,7 @@ module svr_msch_wrq
     always_comb begin
       release_vec = free_vec[WrBase[c]+:WrSize[c]];
       if (merge_release[c]) begin
-        release_vec[LocalW'(merge_release_idx[c]-WrIdxW'(WrBase[c]))] = 1'b1;
+        release_vec[LocalW'(int'(merge_release_idx[c])-int'(WrBase[c]))] = 1'b1;
       end
     end
 
@@ -162,7 +165,7 @@ module svr_msch_wrq
         .idx_o    (local_idx)
     );
 
-    assign alloc_idx_o[c] = WrIdxW'(WrBase[c]) + WrIdxW'(local_idx);
+    assign alloc_idx_o[c] = WrIdxW'(int'(WrBase[c]) + int'(local_idx));
   end
 
   // ==========================================================================
@@ -354,6 +357,8 @@ module svr_msch_wrq
     assign launch_here[c] = launch_i && pick_here[c];
     assign fwd_free[c] = !merge_rsv_i[c] && !launch_here[c];
     assign fwd_ok[c] = fwd_req_i && fwd_here[c] && fwd_free[c] && !busy_q[fwd_req_idx_i];
+    assign rsv_yield_o[c] = merge_rsv_i[c] && ((pick_here[c] && elig[pick_idx_i])
+        || (fwd_req_i && fwd_here[c] && !busy_q[fwd_req_idx_i]));
 
     // read port: merge, then launch, then forwarding
     always_comb begin
@@ -361,13 +366,13 @@ module svr_msch_wrq
       rd_addr = '0;
       if (cmt_i[c].valid && cmt_i[c].merge) begin
         ram_use = RamMerge;
-        rd_addr = AddrW'(cmt_i[c].idx - WrIdxW'(WrBase[c]));
+        rd_addr = AddrW'(int'(cmt_i[c].idx) - int'(WrBase[c]));
       end else if (launch_here[c]) begin
         ram_use = RamLaunch;
-        rd_addr = AddrW'(pick_idx_i - WrIdxW'(WrBase[c]));
+        rd_addr = AddrW'(int'(pick_idx_i) - int'(WrBase[c]));
       end else if (fwd_ok[c]) begin
         ram_use = RamFwd;
-        rd_addr = AddrW'(fwd_req_idx_i - WrIdxW'(WrBase[c]));
+        rd_addr = AddrW'(int'(fwd_req_idx_i) - int'(WrBase[c]));
       end
     end
     assign rd_en = ram_use != RamIdle;
@@ -381,7 +386,7 @@ module svr_msch_wrq
         .rd_addr_i(rd_addr),
         .rd_data_o(ram_rd_data[c]),
         .wr_en_i  (e3_valid[c]),
-        .wr_addr_i(AddrW'(e3_idx[c] - WrIdxW'(WrBase[c]))),
+        .wr_addr_i(AddrW'(int'(e3_idx[c]) - int'(WrBase[c]))),
         .wr_data_i(e3_store[c])
     );
 
