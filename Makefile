@@ -20,6 +20,7 @@ VL_RUN_ARGS  := +verilator+rand+reset+2
 TESTS :=
 include $(wildcard dv/*/*.mk)
 include $(wildcard model/model.mk)
+include $(wildcard formal/formal.mk)
 
 .PHONY: all ci lint test elab model synth pnr mutants clean $(addprefix test-,$(TESTS))
 
@@ -53,6 +54,7 @@ ci:
 	$(MAKE) lint
 	$(MAKE) test
 	$(MAKE) elab
+	$(MAKE) mutants
 
 # ----------------------------------------------------------------------------
 # synth: full design through the flow's synthesis, setup timing at WC

@@ -28,6 +28,15 @@ export ADDITIONAL_LIBS     = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
 
-export CORE_UTILIZATION    ?= 40
-export PLACE_DENSITY       ?= 0.55
-export SYNTH_MEMORY_MAX_BITS = 4096
+# Floorplan and repair settings, overridable per unit from the environment
+export CORE_UTILIZATION        ?= 40
+export PLACE_DENSITY           ?= 0.55
+export SKIP_INCREMENTAL_REPAIR ?= 0
+
+# Routing state and per-corner slack, written after the final report
+export POST_FINAL_REPORT_TCL = $(REPO)/syn/corners.tcl
+
+# Arrays over 4,096 bits are behind the RAM wrappers, except the descriptor
+# update buffer (8 x 640 bits), which is flops by design.
+export SYNTH_MEMORY_MAX_BITS = 8192
+export SYNTH_SLANG_ARGS    = --unroll-limit=65536

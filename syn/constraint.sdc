@@ -12,7 +12,13 @@ set_clock_uncertainty 50 [get_clocks clk]
 # Reset is asynchronous and synchronized inside
 set_false_path -from [get_ports rst_ni]
 
-set_input_delay  -max $io_max -clock clk [all_inputs -no_clocks]
-set_input_delay  -min $io_min -clock clk [all_inputs -no_clocks]
-set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min $io_min -clock clk [all_outputs]
+# Port delays count from the clock at one of the block's own flops. A unit
+# port faces a flop of the neighbouring unit on the same clock tree, so after
+# CTS the far side is modelled with this tree's insertion delay at each corner
+# rather than at the ideal edge. Before CTS the reference arrival is zero.
+set io_ref [lindex [all_registers -edge_triggered -clock_pins] 0]
+
+set_input_delay  -max $io_max -clock clk -reference_pin $io_ref [all_inputs -no_clocks]
+set_input_delay  -min $io_min -clock clk -reference_pin $io_ref [all_inputs -no_clocks]
+set_output_delay -max $io_max -clock clk -reference_pin $io_ref [all_outputs]
+set_output_delay -min $io_min -clock clk -reference_pin $io_ref [all_outputs]

@@ -3,6 +3,7 @@
 # flow.sh : run the OpenROAD flow on the design or one unit
 # ============================================================================
 # usage: syn/flow.sh <top> <file list> <flow target...>
+# FLOW_WORK moves the work area (default build/syn), NUM_CORES caps threads
 set -euo pipefail
 repo=$(cd "$(dirname "$0")/.." && pwd)
 top=$1; flist=$2; shift 2
@@ -21,12 +22,12 @@ expand() {
 }
 files=$(expand < "$repo/$flist" | tr '\n' ' ')
 
-work="$repo/build/syn/$top"
+work="${FLOW_WORK:-$repo/build/syn}/$top"
 mkdir -p "$work"
 orfs() {
   make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/config.mk" \
     WORK_HOME="$work" REPO="$repo" DESIGN="$top" FILES="$files" \
-    NUM_CORES="$(nproc)" "$@"
+    NUM_CORES="${NUM_CORES:-$(nproc)}" "$@"
 }
 
 if [[ "$1" == "timing" ]]; then

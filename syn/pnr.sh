@@ -1,0 +1,97 @@
+#!/usr/bin/env bash
+# ============================================================================
+# pnr.sh : place and route each unit and check the results
+# ============================================================================
+# usage: syn/pnr.sh [unit...]
+# PNR_JOBS units run at a time on PNR_CORES threads each, PNR_CHECK_ONLY=1
+# repeats the checks alone
+set -uo pipefail
+repo=$(cd "$(dirname "$0")/.." && pwd)
+work=$repo/build/pnr
+units=("$@")
+[[ ${#units[@]} -gt 0 ]] || units=(lcmp ldec mdc csr hif msch)
+parallel=${PNR_JOBS:-2}
+cores=${PNR_CORES:-$(( $(nproc) / parallel ))}
+(( cores > 0 )) || cores=1
+mkdir -p "$work"
+
+# Flow run of one unit, up to the final report
+run_unit() {
+  local unit=$1 top=svr_$1
+  local base=$work/$top/logs/asap7/$top/base
+  printf -- '-f rtl/svr_common.f\n-f rtl/svr_%s.f\n' "$unit" > "$work/$top.f"
+  local start=$SECONDS
+  rm -f "$work/$top.status"
+  FLOW_WORK=$work NUM_CORES=$cores "$repo/syn/flow.sh" "$top" "build/pnr/$top.f" \
+    "$base/6_report.log" > "$work/$top.log" 2>&1
+  echo "$? $(( SECONDS - start ))" > "$work/$top.status"
+}
+
+if [[ -z "${PNR_CHECK_ONLY:-}" ]]; then
+  for unit in "${units[@]}"; do
+    while (( $(jobs -rp | wc -l) >= parallel )); do wait -n; done
+    echo "pnr: start svr_$unit"
+    run_unit "$unit" &
+  done
+  wait
+fi
+
+# Checks from the flow reports
+fail=0
+result() {
+  printf '%-10s %-12s %-5s %s\n' "$1" "$2" "$3" "$4"
+  [[ $3 == PASS ]] || fail=1
+}
+for unit in "${units[@]}"; do
+  top=svr_$unit
+  logs=$work/$top/logs/asap7/$top/base
+  reports=$work/$top/reports/asap7/$top/base
+  status=missing seconds=0
+  [[ -f $work/$top.status ]] && read -r status seconds < "$work/$top.status"
+  detail="exit $status, $(( seconds / 60 )) min"
+  if [[ $status == 0 && -f $logs/6_report.log ]]; then
+    result "$top" flow PASS "$detail"
+  else
+    [[ -f $logs/6_report.log ]] || detail="$detail, no final report"
+    result "$top" flow FAIL "$detail"
+  fi
+
+  # Routing: every net routed in the final database
+  routed=$(sed -n 's/^routed \([01]\)$/\1/p' "$reports/6_corners.rpt" 2>/dev/null)
+  if [[ $routed == 1 ]] && grep -q "5_2_route.odb" "$logs/5_2_route.log" 2>/dev/null; then
+    result "$top" routed PASS "every net routed"
+  elif [[ -z $routed ]]; then
+    result "$top" routed FAIL "no routing state"
+  else
+    result "$top" routed FAIL "unrouted nets"
+  fi
+
+  # Router DRC: count after the last iteration, and an empty DRC report
+  drc=$(sed -n 's/.*Number of violations = \([0-9]*\).*/\1/p' "$logs/5_2_route.log" 2>/dev/null | tail -1)
+  if [[ -z $drc || ! -f $reports/5_route_drc.rpt ]]; then
+    result "$top" drc FAIL "no DRC count"
+  elif [[ $drc == 0 && ! -s $reports/5_route_drc.rpt ]]; then
+    result "$top" drc PASS "0 violations"
+  else
+    result "$top" drc FAIL "$drc violations"
+  fi
+
+  # Worst setup and hold slack per corner
+  for corner in WC BC; do
+    for check in setup hold; do
+      [[ $check == setup ]] && delay=max || delay=min
+      slack=$(awk -v c="corner $corner $delay" '
+        /^corner / { on = ($0 == c); next }
+        on && NF == 2 && $2 ~ /^-?[0-9.]+$/ { if (w == "" || $2 + 0 < w + 0) w = $2 }
+        END { print w }' "$reports/6_corners.rpt" 2>/dev/null)
+      if [[ -z $slack ]]; then
+        result "$top" "$check-$corner" FAIL "no slack found"
+      elif awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
+        result "$top" "$check-$corner" FAIL "$slack ps"
+      else
+        result "$top" "$check-$corner" PASS "$slack ps"
+      fi
+    done
+  done
+done
+exit $fail

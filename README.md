@@ -82,4 +82,55 @@ RESULTS_PNR
 
 ## Known issues
 
-KNOWN_ISSUES
+Each line names a missing feature, a failing check or a missed target, and
+its reason.
+
+- Tiered mode and the units behind it (allocator, tiering, repack, regulator)
+  are not built. A region commit in tiered mode is refused as a command
+  error, the free-range push command is refused, and the partition token,
+  frame and chunk registers and the tiering and pool registers are stored
+  with no effect. The counters of background lines, frames and chunks read
+  zero. Until the regulator exists, every partition is granted at in-share
+  priority.
+- The isolation target and the compressed-tier latency target apply to
+  tiered mode and are not measured. The allocator proofs and the regulator's
+  minimum-grant proof are not written.
+- The coverage stage (90% of lines and branches) is not run yet.
+- Read latency in a bypass region is 117 cycles at 80 cycles downstream,
+  against about 95 in the plan's budget. Admission to dispatch in `svr_hif`
+  takes 11 cycles. The throughput target is met.
+- A write burst of more than one beat needs a write-tracker maximum of at
+  least 2, because the burst keeps its first line's tracker until B. The
+  reserved-minimum check at admission lags a cycle, so admission can stop
+  one read or two write trackers early.
+- A request held for a region commit that falls outside the new entry gets
+  DECERR, but that DECERR is not written to the error log.
+- A host write error is logged with partition and region 0, because the
+  write context carries only the descriptor line.
+- Descriptor cache: a poison whose descriptor fetch fails every time is
+  retried forever and blocks poisons queued behind it; the write-back error
+  handler always takes the lowest errored entry; a page clear of a
+  descriptor whose set is fully pinned is retried forever. Descriptor
+  updates spread over eight pages run at 0.857 per cycle and over 32 pages
+  of one bank at 0.525 per cycle (`make test-mdc_update_rate`).
+- Scheduler: when two queued host writes merge, the older one gets no
+  response on the write-response broadcast; after the age limit the lowest
+  entry index goes first rather than the oldest; a run can exceed the run
+  cap by 3; the completion bound of `doc/microarchitecture.rst` section 4
+  was not re-derived after the forwarding changes. A host write launch
+  still beats a forward on the write-data port.
+- `tb_wq_share` runs with 480 cycles of downstream latency, outside the
+  conditions of the completion bound, so that test does not check the bound.
+- The reference model leaves a line unknown after a region remap if it was
+  written, does not check the padding bytes of a home slot, and restarts
+  from DRAM after a mid-traffic reset, so writes answered before a reset are
+  not checked.
+- Two mutants are waived in `dv/mutants/mutants.tsv`, each with its reason
+  (one equivalent by reasoning, not proved by eqy; one that only changes
+  stall timing).
+- CI takes longer than the ten minutes it aims at, mostly the Verilator
+  builds of the top-level testbench and the mutant copies.
+- The Murphi pipeline model takes about three minutes on eight cores and
+  may pass five minutes on two cores. The message model leaves out hotness,
+  multi-chunk layouts, host-write errors and region changes
+  (`doc/protocol_models.rst`).
