@@ -78,7 +78,18 @@ that measured it.
 | Page-move message model | 5,617,010 states, passes; copy without the DR-2 fix fails | \- | `make model` |
 | Descriptor pipeline model | 1,636,541 states, passes; copy without the drain guard fails | \- | `make model` |
 
-RESULTS_PNR
+The design is far past 40,000 cells, so `make pnr` takes it unit by unit at
+full size from one configuration and one constraint file (`syn/config.mk`,
+`syn/constraint.sdc`), on ASAP7 at 2,222 ps. The following table gives what
+was reached in this release (`make pnr`; details in `doc/physical.rst`).
+No unit passes every check yet.
+
+| Unit | Cells | Reached | Worst setup WC / BC (ps) | Worst hold WC / BC (ps) |
+|---|---|---|---|---|
+| svr_lcmp | 19,459 | routed, every net, 0 DRC | 617.05 / 882.13 | 33.00 / -2.90 |
+| svr_csr | 59,986 | global route | 4.98 | 0.16 |
+| svr_ldec | 39,719, 37 macros | placement; stopped in clock tree synthesis | 281.87 | -61.10 before CTS |
+| svr_mdc, svr_hif, svr_msch | 127,188 / 247,416 / 215,216 | synthesis only | \- | \- |
 
 ## Known issues
 
@@ -96,6 +107,12 @@ its reason.
   tiered mode and are not measured. The allocator proofs and the regulator's
   minimum-grant proof are not written.
 - The coverage stage (90% of lines and branches) is not run yet.
+- `make pnr` fails: `svr_lcmp` misses hold at the fast corner by 2.9 ps
+  after two attempts; `svr_ldec` misses hold by 160 ps at its RAM write
+  ports, which take unit inputs without a flop between, and stopped in clock
+  tree synthesis after two attempts; `svr_csr` stopped in detailed routing
+  for time and memory; `svr_mdc`, `svr_hif` and `svr_msch` were only
+  synthesized. The gate-level test of the synthesized netlist is not run.
 - Read latency in a bypass region is 117 cycles at 80 cycles downstream,
   against about 95 in the plan's budget. Admission to dispatch in `svr_hif`
   takes 11 cycles. The throughput target is met.
