@@ -1,0 +1,144 @@
+======================
+Svir-IMC Formal Proofs
+======================
+
+1 Host Port Hazard Ordering
+===========================
+
+The same-line hazard table of the host port (``svr_hif_haz``) is proved on
+its own with SymbiYosys. Its inputs are left free except for the protocol
+that ``svr_hif`` keeps, which is written as assumptions. Every property is
+proved without a depth bound by ``abc pdr``. The same property module runs
+in Verilator as concurrent SVA, at the proof size and at full size.
+
+1.1 Proof size
+--------------
+
+The table takes its sizes from the shared package, so the proof reads a
+copy of ``svr_pkg`` in which five constants are replaced. The following
+table gives them. Two trackers of each class on two lines are the smallest
+size at which reads and writes meet on one line, reads meet reads, writes
+meet writes, and operations on the other line must pass them.
+
+=============  ==========  =====
+Constant       Full size   Proof
+=============  ==========  =====
+``NumRdTrk``   128         2
+``RdTrkW``     7           1
+``NumWrTrk``   64          2
+``WrTrkW``     6           1
+``HostLineW``  42          1
+=============  ==========  =====
+
+1.2 Environment
+---------------
+
+Reset is asserted in the first cycle only. The harness keeps a record of
+every operation from its ordering to its retirement (``rd_ret_valid_o`` or
+``wr_ret_valid_o``) and restricts the inputs as follows.
+
+=========================  ==================================================================
+Assumption                 Rule
+=========================  ==================================================================
+``u_rd_order_free``        A read is ordered only into a tracker that is not held.
+``u_wr_order_free``        A write is ordered only into a tracker that is not held.
+``u_complete_released``    An operation completes once, only while its clear bit is set, and
+                           never when it was ordered with an error.
+=========================  ==================================================================
+
+Lines, error flags and the choice of cycle are free. A read and a write
+ordered in one cycle are taken in that order, which is the order the table
+gives them.
+
+1.3 Properties
+--------------
+
+An operation is held from the cycle after its ordering until the cycle
+after its retirement. It is released while its bit of ``rd_clear_o`` or
+``wr_clear_o`` is set. Two operations conflict when they are on one line
+and at least one of them is a write. An operation ordered with an error is
+complete from its ordering and takes no part in the order. The following
+table lists the properties, which are checked for every operation.
+
+======================  ==================================================================
+Property                Rule
+======================  ==================================================================
+``a_order``             No operation is released while an older conflicting operation is
+                        incomplete.
+``a_rar_no_wait``       A read stays unreleased for at most 2 cycles in which no older
+                        write of its line is unretired, whatever the older reads do. With
+                        no such write it is released in the third cycle after ordering.
+``a_release_bound``     An operation stays unreleased for at most 3 cycles after its older
+                        conflicting operations have all completed.
+``a_retire_once``       Only a held, complete operation retires.
+``a_retire_in_order``   No operation retires while an older operation of its line is held.
+``a_retire_bound``      A complete operation with nothing older held on its line waits at
+                        most 1 cycle to retire.
+======================  ==================================================================
+
+Each bound counts the cycles in which the operation could have moved on
+and did not. A bound one lower fails for every bounded property, so the
+bounds are exact at this size. The cover task reaches a read held by a
+write, a write held by a read, a write held by a write, a read released past
+an incomplete older read, a held operation released, and a read and write
+to one line ordered together.
+
+1.4 Results
+-----------
+
+``make formal`` runs the tasks below in parallel and fails unless every
+result matches. The planted faults are applied by ``sed`` to copies of the
+table and must fail on ``a_order``. Each tightened bound must fail on its
+own property. The following table gives the results of one run on a
+shared 8-core machine, where the time of ``prove`` varied between 170 and
+370 seconds over three runs.
+
+=================  ===========  ========  =======  =========================================
+Task               Engine       Expected  Seconds  Content
+=================  ===========  ========  =======  =========================================
+``prove``          abc pdr      PASS      173      every property, unbounded
+``cover``          smtbmc       PASS      1        the six scenes, depth 16
+``fault_raw``      abc pdr      FAIL      3        a read no longer waits for an older write
+``fault_pair``     abc pdr      FAIL      2        a write misses a read ordered with it
+``tight_rar``      abc pdr      FAIL      2        read-after-read bound 1
+``tight_release``  abc pdr      FAIL      9        release bound 2
+``tight_retire``   abc pdr      FAIL      2        retire bound 0
+=================  ===========  ========  =======  =========================================
+
+``make formal-large`` checks the same properties at four read trackers,
+two write trackers and two lines with ``smtbmc`` (bitwuzla) to a depth of
+14 cycles from reset, with a release bound of 12 and a retire bound of 3.
+A release wait of 12 cycles can hardly arise within that depth, so this run
+checks mainly the ordering and retirement rules. It passes in 17 to 20
+minutes. At this size ``abc pdr`` had proved 10 of the 36 properties after
+24 minutes and was stopped, so there is no unbounded result for it.
+
+After the proofs, ``make formal`` builds the simulation form at the proof
+size with the same bounds and runs 40,000 cycles of random traffic, in
+which the longest release and retire waits reach the bounds exactly. The
+test ``haz_sva`` of the regular test list runs the simulation form at full
+size for 10,000 cycles. There the release and retire bounds are not proved, so they are
+set loosely from the tracker counts (3 + 192 x 128 and 127 cycles), and
+the longest waits seen are printed. Both runs fail if an assumption, a
+property or a scene count fails, or if an operation never retires.
+
+1.5 Limits
+----------
+
+The following are not proved.
+
+- Sizes above two trackers per class and two lines, beyond the depth of
+  14 cycles at four read trackers. Longer chains on one line and retire
+  contention among more trackers are seen only in simulation.
+- The bounds at full size. They grow with the number of operations queued
+  on one line. With seed 1 the longest waits seen there are 19 cycles to
+  release and 4 cycles to retire.
+- The assumptions, which ``svr_hif`` must keep: it dispatches only
+  released operations, completes each once and frees a tracker only after
+  its retirement. The order of the operations that ``svr_hif`` sends on is
+  checked in simulation by ``svr_hif_chk`` (``a_write_waits_read``,
+  ``a_op_waits_write``). Its proof form has not been run, because
+  ``svr_hif_disp`` splits the line address into page and line index and
+  does not elaborate with a one-bit line.
+- Reset during traffic, and the line outputs ``rd_line_o`` and
+  ``wr_line_o``.

@@ -1,0 +1,27 @@
+# ============================================================================
+# formal.mk : hazard-order proof and its simulation check
+# ============================================================================
+
+HAZ_SVA_SRC := rtl/common/svr_pkg.sv rtl/hif/svr_hif_ffs.sv rtl/hif/svr_hif_pick.sv \
+               rtl/hif/svr_hif_haz.sv formal/svr_hif_haz_prop.sv formal/tb_haz_sva.sv
+HAZ_SVA_BIN := $(BUILD)/formal/haz_sva/Vtb_haz_sva
+
+# The simulation form runs at full size with every test
+TESTS += haz_sva
+
+$(HAZ_SVA_BIN): $(HAZ_SVA_SRC)
+	$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb_haz_sva -Mdir $(BUILD)/formal/haz_sva \
+	  -o Vtb_haz_sva $(HAZ_SVA_SRC)
+
+test-haz_sva: $(HAZ_SVA_BIN)
+	$(HAZ_SVA_BIN) $(VL_RUN_ARGS) +SEED=1
+
+# The proofs run outside the per-landing CI
+.PHONY: formal
+formal:
+	bash formal/run_formal.sh
+
+# Bounded check at four read and two write trackers, about 20 minutes
+.PHONY: formal-large
+formal-large:
+	bash formal/run_formal.sh large
