@@ -77,6 +77,8 @@ that measured it.
 | Scheduler read issue on a read stream | 1.000 per cycle | 1 per cycle | `make test-msch_stream` |
 | Page-move message model | 5,617,010 states, passes; copy without the DR-2 fix fails | \- | `make model` |
 | Descriptor pipeline model | 1,636,541 states, passes; copy without the drain guard fails | \- | `make model` |
+| Hazard ordering of the host port | proved unbounded (abc pdr) at 2 read and 2 write trackers; planted faults fail | \- | `make formal` |
+| Mutants | 30 drawn, 28 killed, 2 waived with reasons | survivors tested or waived, at most 2 waived | `make mutants` |
 
 The design is far past 40,000 cells, so `make pnr` takes it unit by unit at
 full size from one configuration and one constraint file (`syn/config.mk`,
@@ -107,6 +109,11 @@ its reason.
   tiered mode and are not measured. The allocator proofs and the regulator's
   minimum-grant proof are not written.
 - The coverage stage (90% of lines and branches) is not run yet.
+- The hazard-ordering proof covers `svr_hif_haz` alone at reduced size, under
+  assumptions about `svr_hif` that are not themselves proved; its release
+  and retire bounds are proved only at that size (`doc/formal.rst`).
+- `make synth` of the whole design was not completed in this release, so
+  timing is known only per unit (`doc/physical.rst`).
 - `make pnr` fails: `svr_lcmp` misses hold at the fast corner by 2.9 ps
   after two attempts; `svr_ldec` misses hold by 160 ps at its RAM write
   ports, which take unit inputs without a flop between, and stopped in clock
