@@ -8,7 +8,7 @@ draw: shuf picks candidate lines of a unit's RTL from a seeded random
 source, control and data lines separately, and each line gets the first
 operator of OPERATORS that applies to it. Rows are only ever appended.
 
-run: every row whose test passed in the last `make test` (build/logs) is
+run: every row whose test passed in the last `make test` (build/logs/*.status) is
 applied to a copy of the tree under build/mutants/<id>/ and its test is run
 there. A killed mutant makes the test fail, or its cycle watchdog fire. A
 build error or a wall-clock time-out is no kill. The run fails when a
@@ -143,13 +143,12 @@ def draw(args):
 
 
 def test_passed(test):
-    log = os.path.join(ROOT, "build", "logs", f"{test}.log")
-    if not os.path.exists(log):
+    # The verdict of the last `make test`, as scripts/run_tests.sh recorded it
+    status = os.path.join(ROOT, "build", "logs", f"{test}.status")
+    if not os.path.exists(status):
         return False
-    with open(log) as handle:
-        text = handle.read()
-    return (re.search(r"^TEST PASSED", text, re.M) is not None
-            and re.search(r"^TEST FAILED", text, re.M) is None)
+    with open(status) as handle:
+        return handle.read().strip() == "PASS"
 
 
 def run_one(row, timeout):
@@ -194,7 +193,7 @@ def run(args):
     for row in rows:
         (selected if test_passed(row["test"]) else skipped).append(row)
     for row in skipped:
-        print(f"{row['id']}  not run: test {row['test']} has not passed in build/logs")
+        print(f"{row['id']}  not run: test {row['test']} has not passed in build/logs/*.status")
     unwaived = 0
     dropped = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
