@@ -78,15 +78,63 @@ package svr_pkg;
   // ==========================================================================
   localparam int unsigned RdqDepth    = 128;
   localparam int unsigned WrqDepth    = 64;
-  localparam int unsigned WrqHostMax  = 56;                     // host write credits
-  localparam int unsigned RdqHostMax  = 112;                    // host read entries
   localparam int unsigned CtxW        = 32;
+
+  // Entries of the scheduler's clients: host path (svr_ldec, also copy
+  // reads), svr_mdc, svr_alloc, svr_tier (ring and copy writes), svr_rpk
+  localparam int unsigned RdqHostMax  = 104;                    // host read entries
+  localparam int unsigned RdqMdcNum   = 16;
+  localparam int unsigned RdqAllocNum = 4;
+  localparam int unsigned RdqTierNum  = 4;
+  localparam int unsigned RdqRpkNum   = 0;
+  localparam int unsigned WrqHostMax  = 48;                     // host write credits
+  localparam int unsigned WrqMdcNum   = 8;
+  localparam int unsigned WrqAllocNum = 2;
+  localparam int unsigned WrqTierNum  = 3;
+  localparam int unsigned WrqRpkNum   = 3;
 
   // ==========================================================================
   // Compression
   // ==========================================================================
   localparam int unsigned ClassW      = 4;
   localparam int unsigned ClassRaw    = 8;
+
+  // Tiered mode
+  localparam int unsigned HotW          = 4;
+  localparam int unsigned MaxLayoutChunks = 7;                  // packed size plus two slots
+  localparam int unsigned ParkCycles    = 1024;                 // parked tracker timer
+
+  // Copy engines: one in svr_tier, one in svr_rpk
+  localparam int unsigned NumEng        = 2;
+  localparam int unsigned EngW          = 1;
+  localparam int unsigned EngTier       = 0;
+  localparam int unsigned EngRpk        = 1;
+  localparam int unsigned CopySlots     = 8;                    // copy reads in flight per engine
+  localparam int unsigned CopySlotW     = 3;
+  localparam int unsigned CopyIdxW      = EngW + CopySlotW;
+
+  // Free lists: one per partition and one shared, in each pool
+  localparam int unsigned NumList       = NumPart + 1;
+  localparam int unsigned ListW         = 5;
+  localparam int unsigned ListShared    = NumPart;
+  localparam int unsigned NumStack      = 3 * NumList;          // frames, then chunks by half
+  localparam int unsigned StackW        = 6;
+  localparam int unsigned StackEntW     = 32;
+  localparam int unsigned StackLineEnt  = LineBytes * 8 / StackEntW;
+  localparam int unsigned StackTopLines = 2;                    // on-chip top of every stack
+  localparam int unsigned RingTopLines  = 2;                    // on-chip head and tail of a ring
+  localparam int unsigned PoolCntW      = ChunkPtrW + 1;
+  localparam int unsigned FrameCntW     = MemFrameW + 1;
+
+  // Move headroom kept inside every quota, one move per engine
+  localparam int unsigned MoveHeadFrames = NumEng;
+  localparam int unsigned MoveHeadChunks = NumEng * MaxLayoutChunks;
+
+  // Frees into svr_alloc
+  localparam int unsigned NumFreeSrc    = 3;
+  localparam int unsigned FreeSrcMdc    = 0;
+  localparam int unsigned FreeSrcTier   = 1;
+  localparam int unsigned FreeSrcRpk    = 2;
 
   // Header codes of the headed forms (byte 0 of a class 2..7 encoding)
   localparam logic [7:0] HdrB8D1      = 8'h01;
@@ -128,26 +176,37 @@ package svr_pkg;
     LopWrite   = 4'd1,   // host write line (full after any merge)
     LopMerge   = 4'd2,   // old-line read for a partial write
     LopCopyRd  = 4'd3,   // page-move copy read
-    LopCopyWr  = 4'd4,   // page-move copy write
     LopLock    = 4'd5,
     LopCommit  = 4'd6,
     LopAbort   = 4'd7,
     LopPoison  = 4'd8,
     LopClear   = 4'd9,
+    LopAge     = 4'd10,  // sweep look-up of a popped ring entry
     LopRsvd    = 4'd15
   } svr_lop_e;
 
   // Sources of downstream requests, returned with every response
-  typedef enum logic [2:0] {
-    SrcHostRd  = 3'd0,
-    SrcMerge   = 3'd1,
-    SrcHostWr  = 3'd2,
-    SrcMdcFill = 3'd3,
-    SrcMdcWb   = 3'd4,
-    SrcAlloc   = 3'd5,
-    SrcTier    = 3'd6,
-    SrcRpk     = 3'd7
+  typedef enum logic [3:0] {
+    SrcHostRd  = 4'd0,
+    SrcMerge   = 4'd1,
+    SrcHostWr  = 4'd2,
+    SrcMdcFill = 4'd3,
+    SrcMdcWb   = 4'd4,
+    SrcAlloc   = 4'd5,   // stack fill and spill, idx = stack
+    SrcTier    = 4'd6,   // tier copy write, idx = destination beat
+    SrcRpk     = 4'd7,   // repack copy write, idx = destination beat
+    SrcCopyRd  = 4'd8,   // copy read issued by svr_ldec, idx = {engine, slot}
+    SrcRing    = 4'd9    // sweep ring fill and spill, idx = {spill, partition}
   } svr_src_e;
+
+  // Reason a host operation was refused in the modify slot or the hit stage
+  typedef enum logic [2:0] {
+    NackMshr   = 3'd0,   // MSHR, wait queue, ways or write-back buffer short
+    NackFrame  = 3'd1,   // no frame within the owner's quota
+    NackMove   = 3'd2,   // page under a move, write not placeable or page held
+    NackRepack = 3'd3,   // no inflation slot left, repack requested
+    NackRing   = 3'd4    // owner's sweep ring cannot take an append this cycle
+  } svr_nack_e;
 
   // Placement decided in the modify slot
   typedef enum logic [2:0] {
@@ -171,7 +230,11 @@ package svr_pkg;
     ErrDecode    = 4'd6,   // reserved header or class in stored data
     ErrDecerr    = 4'd7,   // host request hit no enabled region
     ErrBurst     = 4'd8,   // reserved host burst type
-    ErrCmd       = 4'd9    // malformed command
+    ErrCmd       = 4'd9,   // malformed command
+    ErrStack     = 4'd10,  // free-list stack fill or spill error, list stopped
+    ErrRing      = 4'd11,  // sweep ring fill or spill error
+    ErrCopy      = 4'd12,  // page-copy read or destination write error, page poisoned
+    ErrSpace     = 4'd13   // host write refused for space
   } svr_err_e;
 
   // ==========================================================================
@@ -188,7 +251,7 @@ package svr_pkg;
     svr_slot_t [NumSlots-1:0]            slot;       // [294:267]
     logic [3:0]                          hotness;    // [266:263]
     logic [PartW-1:0]                    part;       // [262:259]
-    logic                                spare;      // [258]
+    logic                                ring;       // [258]
     logic                                poison;     // [257]
     logic                                tier;       // [256] 1: uncompressed
     logic [PageLines-1:0][ClassW-1:0]    cls;        // [255:0]
@@ -349,7 +412,153 @@ package svr_pkg;
     svr_lop_e              op;
     logic [TrkW-1:0]       trk;
     logic [PartW-1:0]      part;
+    svr_nack_e             cause;
   } svr_nack_t;
+
+  // ==========================================================================
+  // Tiered-mode configuration (svr_csr)
+  // ==========================================================================
+  typedef struct packed {
+    logic [MemFrameW-1:0]  frame_quota;
+    logic [MemFrameW-1:0]  frame_rsv;
+    logic [ChunkPtrW-1:0]  chunk_quota;
+    logic [ChunkPtrW-1:0]  chunk_rsv;
+    logic [MemFrameW-1:0]  frame_high;  // sweep runs above this many frames
+    logic [MemFrameW-1:0]  frame_low;   // and stops at this many
+    logic [MemFrameW-1:0]  ring_base;   // DRAM frame of the sweep ring
+    logic [MemFrameW-1:0]  ring_size;   // ring entries
+  } svr_part_pool_t;
+
+  typedef struct packed {
+    logic [15:0]           host_rate;   // lines per 1,024 cycles
+    logic [15:0]           host_depth;  // bucket size in lines
+    logic [15:0]           bg_rate;
+    logic [15:0]           bg_depth;
+  } svr_part_tok_t;
+
+  typedef struct packed {
+    logic [MemFrameW-1:0]  frame_base;  // frame pool, first and last frame
+    logic [MemFrameW-1:0]  frame_limit;
+    logic [ChunkPtrW-1:0]  chunk_base;  // chunk pool, first and last chunk
+    logic [ChunkPtrW-1:0]  chunk_limit;
+    logic [MemFrameW-1:0]  stack_base;  // DRAM frame of the free-list stacks
+    logic [4:0]            stack_shift; // log2 of the entries of one stack area
+    logic [HotW-1:0]       sample;      // one access in 2^sample counts
+    logic [HotW-1:0]       promote;     // promotion threshold, 0 disables
+  } svr_pool_cfg_t;
+
+  // ==========================================================================
+  // Allocator requests and frees
+  // ==========================================================================
+  // Entries are chunk pointers; a frame is named by its first chunk
+  typedef struct packed {
+    logic                  chunk;       // 1: chunk pool, 0: frame pool
+    logic [PartW-1:0]      part;
+    logic                  grow;        // stops at quota less the move headroom
+    logic                  half;        // chunk half, k mod 2 for chunk k of a page
+  } svr_areq_t;
+
+  typedef struct packed {
+    logic                  ok;          // 0: quota or list exhausted
+    logic [ChunkPtrW-1:0]  ptr;
+  } svr_arsp_t;
+
+  typedef struct packed {
+    logic                                  chunk;
+    logic [PartW-1:0]                      part;
+    logic [ChunksPerPg-1:0]                mask;   // entries to free
+    logic [ChunksPerPg-1:0][ChunkPtrW-1:0] ptr;
+  } svr_free_t;
+
+  // Free-range push from CMD_FREE_GO
+  typedef struct packed {
+    logic                  chunk;
+    logic [ListW-1:0]      list;        // partition, or ListShared
+    logic [ChunkPtrW-1:0]  base;        // frame number or chunk pointer
+    logic [ChunkPtrW-1:0]  count;
+  } svr_push_t;
+
+  // ==========================================================================
+  // Copy engines and svr_mdc
+  // ==========================================================================
+  // Operation of a copy engine or of the sweep into the descriptor cache
+  typedef struct packed {
+    svr_lop_e              op;          // LopLock, LopCopyRd, LopCommit, LopAbort, LopAge
+    logic [EngW-1:0]       eng;
+    logic [CopySlotW-1:0]  slot;        // copy read slot
+    logic                  hold;        // lock: hold the page from the start
+    logic                  force_age;   // age: demote whatever the hotness
+    logic [PartW-1:0]      part;        // owner, for age the ring's partition
+    logic [RegionW-1:0]    region;
+    logic [PageIdxW-1:0]   page;
+    logic [LineIdxW-1:0]   line;
+    logic [MemLineW-1:0]   desc_line;
+  } svr_eop_t;
+
+  typedef enum logic [2:0] {
+    EngOk      = 3'd0,
+    EngBusy    = 3'd1,              // lock: page locked by the other engine
+    EngPoison  = 3'd2,              // lock or commit: page poisoned
+    EngDirty   = 3'd3,              // commit: dirty lines, see dirty
+    EngStale   = 3'd4,              // age: entry no longer the partition's uncompressed page
+    EngFreed   = 3'd5,              // age: all lines zero, frame freed, ring bit cleared
+    EngDemote  = 3'd6,              // age: hotness zero or forced, demotion candidate
+    EngKeep    = 3'd7               // age: hotness aged, append again
+  } svr_eng_st_e;
+
+  typedef struct packed {
+    svr_lop_e              op;
+    logic [EngW-1:0]       eng;
+    svr_eng_st_e           status;
+    logic [PageLines-1:0]  dirty;       // commit: lines written since their copy read
+    svr_desc_t             desc;        // lock, age: descriptor in the modify slot
+  } svr_ersp_t;
+
+  // Decoded copy-read line from svr_ldec
+  typedef struct packed {
+    logic [EngW-1:0]       eng;
+    logic [CopySlotW-1:0]  slot;
+    svr_resp_e             resp;
+    logic [HostDataW-1:0]  data;
+  } svr_crd_t;
+
+  // Requests raised in the modify slot
+  typedef struct packed {
+    logic [PartW-1:0]      part;
+    logic [RegionW-1:0]    region;
+    logic [PageIdxW-1:0]   page;
+  } svr_pgref_t;
+
+  // ==========================================================================
+  // Copy engine commands (svr_tier and svr_rpk to svr_copy)
+  // ==========================================================================
+  typedef enum logic [1:0] {
+    MoveDemote  = 2'd0,
+    MovePromote = 2'd1,
+    MoveRepack  = 2'd2
+  } svr_move_e;
+
+  typedef struct packed {
+    svr_move_e             kind;
+    logic                  hold;        // lock with the page held from the start
+    svr_pgref_t            pg;
+    logic [MemLineW-1:0]   desc_line;
+  } svr_mvcmd_t;
+
+  typedef enum logic [2:0] {
+    MvCommitted = 3'd0,                 // new layout committed, old storage freed
+    MvPromoted  = 3'd1,                 // a repack committed as a promotion
+    MvBusy      = 3'd2,                 // lock refused: other engine or poison
+    MvSkipped   = 3'd3,                 // layout over seven chunks, nothing taken
+    MvNoSpace   = 3'd4,                 // destination allocation failed
+    MvAborted   = 3'd5                  // recopy did not fit, error or poison
+  } svr_mvst_e;
+
+  typedef struct packed {
+    svr_mvst_e             status;
+    svr_move_e             kind;
+    svr_pgref_t            pg;
+  } svr_mvdone_t;
 
   // ==========================================================================
   // Error report to svr_csr
@@ -363,10 +572,13 @@ package svr_pkg;
     logic [HostAddrW-1:0]  addr;
   } svr_err_t;
 
-  localparam int unsigned NumErrSrc   = 3;
+  localparam int unsigned NumErrSrc   = 6;
   localparam int unsigned ErrSrcHif   = 0;
   localparam int unsigned ErrSrcMdc   = 1;
   localparam int unsigned ErrSrcLdec  = 2;
+  localparam int unsigned ErrSrcAlloc = 3;
+  localparam int unsigned ErrSrcTier  = 4;
+  localparam int unsigned ErrSrcRpk   = 5;
 
   // ==========================================================================
   // Helpers

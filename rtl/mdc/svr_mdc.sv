@@ -798,6 +798,7 @@ module svr_mdc
       nack_q.op   <= lop.op;
       nack_q.trk  <= lop.trk;
       nack_q.part <= lop.part;
+      nack_q.cause <= NackMshr;
     end
     if (log_valid) begin
       err_q <= log_err;
