@@ -16,9 +16,8 @@ three region modes:
 * tiered, where a page is held uncompressed in a frame or compressed and
   packed into 512-byte chunks, which saves capacity.
 
-This release implements bypass and compress in place. Tiered mode, the
-allocator, tiering, repack and the regulator are specified in section 12,
-but a region cannot be committed in tiered mode (section 11).
+Tiered mode, the allocator, tiering, repack and the regulator are
+specified in section 12.
 
 The block has one clock, ``clk_i`` (450 MHz target), and one active-low
 asynchronous reset, ``rst_ni``. The APB4 register port runs on the same
@@ -154,6 +153,8 @@ Mode                Data                                  Descriptor
 ==================  ====================================  ==================================
 bypass              ``frame_base*4096 + p*4096 + 64*i``   none
 compress in place   home slot at the same address         ``desc_base*4096 + 64*p``
+tiered              frame or chunks named by the          ``desc_base*4096 + 64*p``
+                    descriptor (section 12.1)
 ==================  ====================================  ==================================
 
 DRAM addresses wrap at 2^36. Software keeps data frames, descriptor arrays
@@ -167,7 +168,9 @@ command (section 11). While a commit of entry *n* is pending, requests to
 region *n* are still accepted, but none is sent downstream. Operations of
 region *n* already sent downstream complete, and when the old entry was in
 compress-in-place mode its cached descriptors are written back and
-invalidated. The new entry is then committed, and the held requests proceed
+invalidated. When the old entry was tiered, its page moves and sweep
+look-ups end first and its descriptors are written back and invalidated
+the same way. The new entry is then committed, and the held requests proceed
 with the new entry. A held request whose page is outside the new entry
 completes with DECERR. No data is converted: a region switched from compress
 in place to bypass exposes the stored encodings, and a region switched to
@@ -420,56 +423,256 @@ Isolation (tiered mode)                                each of 15 partitions get
 12 Tiered Mode
 ==============
 
-Tiered mode is specified here for the units that follow. It cannot be
-committed in this release.
+In a tiered region every page is held in one of two tiers. An uncompressed
+page owns one frame from the frame pool and stores line *i* raw at frame +
+64·*i*. A compressed page stores its lines packed into up to seven 512-byte
+chunks from the chunk pool. Pages move between the tiers in the background
+while host traffic to them continues, and every move is charged to the
+partition that owns the page.
 
-12.1 Pages and moves
---------------------
-
-An uncompressed-tier page stores line *i* raw at frame + 64·*i* and keeps
-the actual class of every line, updated on each write. Class 0 in the
-uncompressed tier is a zero line: host reads, merge reads and copy reads of
-it return zeros without a data access, so a frame reused from another
-partition never exposes its old content. A compressed-tier page stores its
-lines packed in order from byte 8·Σ(j<i) class(j) of the concatenation of
-its chunks, at the stored form of section 8 for its layout class. Inflation
-slot *k* lies at byte 512·*n* − 64·(*k*+1), where *n* is the number of
-non-null chunk pointers, and holds a raw line. A compressed layout is built
-only when its packed size plus two slots fits in seven chunks.
-
-The first non-zero write to a page with no storage takes a frame and makes
-the page uncompressed. When the owner has no frame within its quota, the
-write is parked and the sweep demotes that partition's compressible pages
-regardless of hotness. The write is answered SLVERR only when a complete
-sweep lap has freed nothing. A repack that turns into a promotion follows
-the same rule.
-
-A page move (promotion, demotion, repack) locks the descriptor, allocates
-the destination, copies every line, and commits the new descriptor in one
-descriptor-cache operation. Host writes during the copy are placed in the
-old layout and set the move's dirty bit for their line. The commit fails
-when any dirty bit is set, and also when the page was poisoned during the
-move, in which case the move aborts and the page stays poisoned in its old
-layout. The old storage is freed only after every read dispatched before
-the commit has completed and every write that passed the descriptor cache
-before the commit has been accepted downstream.
-
-The page-move rules that the protocol models check, listed in section 5.1
-of the Protocol Models document, are part of this specification.
-
-12.2 Sweep
+12.1 Pages
 ----------
 
-Each partition keeps a ring of its uncompressed page numbers in DRAM. A page
-is appended when it takes a frame. The sweep of a partition pops an entry,
-ages the page's hotness, and demotes it or appends it again, so a lap costs
-the partition's own pages and not the whole descriptor space.
+The descriptor of section 8.2 describes a tiered page. ``tier`` is 1 for an
+uncompressed page, whose frame is ``chunk[0]`` (the chunk pointer of the
+frame's first chunk), and 0 for a compressed page, whose chunks are
+``chunk[0]`` to ``chunk[n-1]``. ``part`` is the owning partition, set when
+the page first takes storage, and ``ring`` is set while the page is queued
+in its owner's sweep ring.
 
-12.3 Write queue share
+The following table gives the data access of each host operation. *L* is
+the class of the line in the descriptor and *c* the natural class of a
+written line.
+
+======================  =========  ==============================================================
+Page                    Operation  Outcome
+======================  =========  ==============================================================
+any, poisoned           any        SLVERR, no change (code 5)
+uncompressed            read       *L* = 0: zero line, no data access. Otherwise the raw line at
+                                   frame + 64·*i*
+uncompressed            write      raw line written at frame + 64·*i* (nothing written when
+                                   *c* = 0); *L* becomes *c*
+compressed, no storage  read       zero line, no data access
+compressed, no storage  write      *c* = 0: nothing changes. Otherwise the page takes a frame of
+                                   its writer's partition and becomes uncompressed, with *L* = *c*
+                                   and every other class 0, and is queued in the sweep ring
+compressed              read       from the line's inflation slot when one holds it (raw), else
+                                   the packed line at class *L* (zero line at *L* = 0)
+compressed              write      *c* ≤ *L*: in place, in the stored form of *L* (section 8.5),
+                                   and the line's slot is released. Otherwise raw in the line's
+                                   slot or in a free usable slot. Otherwise the write waits for a
+                                   repack of the page (section 12.4)
+======================  =========  ==============================================================
+
+A class-0 line of an uncompressed page reads as zeros without a data
+access, so a frame reused from another partition never shows its old
+content. A line of a compressed page starts at byte offset
+8·Σ(*j*<*i*) *L*\ (*j*) of the concatenation of its chunks and may span two
+chunks. Inflation slot *k* lies at byte 512·*n* − 64·(*k*+1) of that
+concatenation, where *n* is the number of non-null chunk pointers, and is
+usable only when it lies at or above the packed end 8·Σ *L*. A compressed
+layout is made only when its packed size plus two slots fits in seven chunks
+(3,584 bytes). Chunk *k* of a layout is taken from the half of the chunk
+pool whose DRAM address bit ``MSCH_MAP.BANK_LSB`` equals *k* mod 2, so the
+two beats of a line that crosses a chunk boundary are in different banks.
+
+Hotness: one host access in 2^``TIER_SAMPLE`` to a tiered page increments
+its saturating 4-bit hotness. A compressed page whose hotness reaches
+``TIER_PROMOTE`` (0 disables promotion) is promoted to the uncompressed
+tier.
+
+A page clear (``CMD_CLEAR_GO``) of a compressed page frees its chunks and
+writes the descriptor as zero. A page clear of an uncompressed page zeroes
+its classes, hotness, slots and poison and keeps its frame, owner and ring
+bit, so the page reads as zeros and keeps its ring entry. The sweep frees
+the frame when it next finds the page with every class 0. A page clear of a
+page under a move waits until the move commits or aborts.
+
+12.2 Allocation
+---------------
+
+The frame pool is the frames ``FRAME_POOL_BASE`` to ``FRAME_POOL_LIMIT`` and
+the chunk pool the chunks ``CHUNK_POOL_BASE`` to ``CHUNK_POOL_LIMIT``. Each
+pool has 17 free lists, one per partition for its reserved capacity and one
+shared. Software fills the lists with ``CMD_FREE_GO`` at initialization.
+Each list is a stack of 32-bit entries in DRAM (section 12.6) with its top
+on chip.
+
+Partition *p* uses frames and chunks charged to it (``CNT_p_FRAMES``,
+``CNT_p_CHUNKS``). Storage is charged from its allocation until it is freed,
+and the old storage of a move stays charged until its deferred free is
+released. The following rules hold for each pool, with use *u*, quota *Q*
+(``PART_FRAME_QUOTA`` or ``PART_CHUNK_QUOTA``), reservation *R*
+(``PART_FRAME_RSV`` or ``PART_CHUNK_RSV``) and headroom *H* (2 frames or 14
+chunks, one move per copy engine):
+
+* An allocation that grows the partition's storage (a first write's frame,
+  a promotion's frame, a demotion's chunks) succeeds only while
+  *u* < *Q* − *H*. A repack's allocation, whose old storage is freed after
+  it, may use the headroom (*u* < *Q*). So *u* never exceeds *Q*.
+* While *u* < *R*, the entry comes from the partition's own list, or from
+  the shared list while the own list is still being refilled. Otherwise it
+  comes from the shared list.
+* A free goes to the partition's own list when *u* ≤ *R* before the free,
+  and to the shared list otherwise.
+* Reserved capacity is never lent. Entries owed to raised reservations are
+  subtracted from the shared entries that other partitions may take, and a
+  write that raises a reservation by more than the shared entries available
+  is refused (section 11.6).
+* A quota, reservation or headroom change takes effect at the next
+  allocation. Entries move between a partition's own list and the shared
+  list in the background after a reservation change.
+
+At quiescence, after ``CMD_POOL_SYNC``, every free entry of a pool is in a
+DRAM stack, and for each pool the free entries plus the entries charged to
+partitions plus the entries lost to stack errors equal the entries pushed.
+No frame or chunk is held by two descriptors or by a descriptor and a free
+list.
+
+12.3 Frame shortage
+-------------------
+
+When a first write finds no frame within its partition's quota, it is
+parked, and the sweep of that partition is forced on and demotes its
+compressible pages regardless of hotness. The parked write is retried when
+a frame is freed to the partition and at least every 1,024 cycles. It is
+answered SLVERR (code 13, the line unchanged) only when a sweep lap of the
+partition that began after it parked freed no frame and no frame is free at
+its retry. A lap that starts a demotion ends when that demotion commits or
+aborts, and a pending deferred free of a frame of the partition counts as
+freed.
+
+12.4 Page moves
+---------------
+
+A promotion moves a compressed page into a frame. A demotion packs an
+uncompressed page into chunks, and is skipped when the page's packed size
+plus two slots exceeds seven chunks. A repack packs a compressed page into a
+fresh compressed layout, and becomes a promotion when the result does not
+fit seven chunks with two slots. Each move is run by a copy engine (one for
+promotion and demotion, one for repack) in these steps:
+
+1. The engine starts only when the owner's background bucket holds the
+   move's full cost (section 12.5), and takes that cost.
+2. The page is locked. A locked page is skipped by the other engine and by
+   the sweep.
+3. The destination is allocated, sized from the descriptor, and charged to
+   the owner.
+4. Every line is read and written to the destination. Host reads continue
+   in the old layout, and host writes are placed in the old layout and mark
+   their line dirty. A write that cannot be placed in the old layout waits
+   for the move to end.
+5. The new descriptor is committed when every destination write has been
+   answered. The commit fails when a line is dirty, and those lines are
+   copied again. After two failed commits, host writes to the page wait
+   until the move ends.
+6. After the commit, the old storage is freed once every host read
+   dispatched before the commit has completed and every host write that
+   passed the descriptor cache before the commit has been accepted
+   downstream.
+
+A move aborts when its destination cannot be allocated, when a recopied
+line no longer fits its destination and no destination slot is free, or on
+an error. An abort returns the destination storage and leaves the old
+layout in place, and the next move of that page holds host writes from its
+start. A demotion that aborts skips the page until the next lap of the
+sweep. A downstream error on a copy read or on a destination write poisons
+the page in its old layout and logs code 12. A host write to a page under a
+move that is answered SLVERR downstream poisons the page too, and the
+commit then fails. A host write that waits for a repack and still cannot be
+placed after the page's repack aborted for capacity is answered SLVERR
+(code 13) and the line keeps its old value. When the repack became a
+promotion that found no frame, the write waits under the rule of section
+12.3 instead.
+
+One repack request is kept per partition, partitions are served round
+robin, and a request for a partition whose request is pending is dropped.
+A write that waits for a repack asks again when it is retried.
+
+12.5 Regulation
+---------------
+
+Each partition has a host token bucket (``PART_HOST_TOKEN``) and a
+background bucket (``PART_BG_TOKEN``). A bucket gains RATE tokens every
+1,024 cycles up to DEPTH. A bucket with RATE and DEPTH both 0 is off: the
+partition is never held by it, which is the reset state. Each host line
+operation dispatched takes one host token. A partition with host tokens is
+granted at in-share priority, round robin among such partitions. A
+partition without tokens is granted at excess priority, after every
+in-share partition, when ``PART_MODE.HARD`` is 0, and is not granted when
+it is 1. Every downstream request carries the priority of its operation
+(in share, excess, background), and the scheduler prefers them in that
+order under its age limit. A move takes 160 background tokens at its
+start. Every downstream access of a move (copy reads and writes, and
+descriptor, stack and ring traffic of the tiering units) is counted in
+``CNT_p_BG_LINES`` of the page's owner, and so are stack and ring accesses
+of the partition. A change of a bucket or a mode takes effect at the next
+grant.
+
+12.6 Free-list stacks and sweep rings
+-------------------------------------
+
+The free-list stacks are numbered *s*: frame lists *s* = list (0 to 15 for
+partitions, 16 shared), chunk lists *s* = 17 + 2·list + half. Stack *s*
+occupies the DRAM bytes from ``STACK_BASE``·4096 + *s*·4·2^``STACK_SIZE``,
+and its entry *e* (0 at the bottom) is the 32-bit little-endian word at that
+address plus 4·*e*, holding a chunk pointer in bits 26:0 (for a frame, the
+pointer of its first chunk). Software sizes 2^``STACK_SIZE`` at least as
+large as each pool. After ``CMD_POOL_SYNC`` completes, stack *s* holds
+exactly ``POOL_COUNT`` entries (with ``POOL_SEL`` = *s*) in DRAM, from
+entry 0.
+
+Each partition's sweep ring is a circular buffer of ``PART_RING_SIZE``
+32-bit entries at DRAM frame ``PART_RING_BASE``. An entry holds a page index
+in bits 24:0, the region entry in bits 28:25 and a valid bit in bit 31. A
+page is appended when it takes a frame (or is promoted) and its ring bit is
+clear, and the ring bit is set in the same descriptor update. The sweep of
+a partition runs while its frames in use exceed ``PART_FRAME_HIGH`` until
+they fall to ``PART_FRAME_LOW``, or while it is forced (section 12.3). It
+takes the oldest entry and looks the page up. An entry whose page is no
+longer that partition's uncompressed page is dropped and the page's ring
+bit cleared. A page whose classes are all 0 has its frame freed and its
+descriptor written as zero. Otherwise a page with hotness 0 (or any page
+while forced) is demoted, and any other page has its hotness decremented
+and is appended again. A page that is not demoted after all stays in the
+ring. A frame quota above the ring size is refused (section 11.6), so a
+ring never overflows.
+
+12.7 Errors
+-----------
+
+The following table lists the errors of tiered mode in addition to those of
+section 9.
+
+==============================================  =========================================  ====
+Case                                            Response                                   Code
+==============================================  =========================================  ====
+Downstream error on a free-list stack access    the stack stops: its DRAM entries are      10
+                                                counted lost, allocations from it fail,
+                                                frees to it go to the shared list
+Downstream error on a sweep ring access         logged; entries of the failed line are     11
+                                                lost to the sweep
+Downstream error on a copy read or destination  page poisoned in its old layout, move      12
+write                                           aborted
+Write with no frame after a lap, or after a     SLVERR, line unchanged                     13
+repack aborted for capacity
+==============================================  =========================================  ====
+
+12.8 Ordering
+-------------
+
+Moves do not change the outcomes of section 6: a read returns the last
+completed write of its line under AXI ordering, across every move. Two
+operations that meet on one page under a move take effect in the order in
+which they passed the descriptor cache. A region mode change of a tiered
+region waits until the moves and sweep look-ups of that region have ended,
+then writes back and invalidates the region's descriptors as in section
+4.2.
+
+12.9 Write queue share
 ----------------------
 
 Each partition may hold at most ``PART_WQ`` of the scheduler's write
 entries. A host write is sent downstream only after it has reserved its
 entry, so a partition whose writes drain slowly holds only its own entries
-and never blocks other partitions' reads at the scheduler's input. This
-rule is in force in this release.
+and never blocks other partitions' reads at the scheduler's input.
