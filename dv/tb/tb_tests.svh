@@ -920,7 +920,11 @@
       "tb_random":        test_random();
       "tb_throughput":    test_throughput();
       "tb_wq_share":      test_wq_share();
-      default:            fail("unknown test");
+      default: begin
+        bit found;
+        run_tier_test(test_name, found);
+        if (!found) fail("unknown test");
+      end
     endcase
     $display("host: %0d R beats, %0d B, responses OKAY %0d EXOKAY %0d SLVERR %0d DECERR %0d",
              u_host.n_r_beats, u_host.n_b, u_host.resp_count[0], u_host.resp_count[1],

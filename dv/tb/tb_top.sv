@@ -372,5 +372,6 @@ module tb_top;
 
 `include "tb_env.svh"
 `include "tb_tests.svh"
+`include "tb_tier_tests.svh"
 
 endmodule
