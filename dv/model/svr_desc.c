@@ -192,3 +192,160 @@ void svr_desc_format(const uint8_t raw[SVR_LINE_BYTES], char *text, size_t size)
     used += (size_t)snprintf(text + used, size - used, " chunk%d=%07x", k, desc.chunk[k]);
   }
 }
+
+/* ============================================================================
+ * Tiered page layout
+ * ============================================================================
+ */
+
+int svr_tier_chunk_count(const uint8_t desc[SVR_LINE_BYTES]) {
+  int count = 0;
+  for (int k = 0; k < SVR_NUM_CHUNKS; k++) {
+    if (svr_desc_get(desc, SVR_DF_CHUNK, k) != 0) count++;
+  }
+  return count;
+}
+
+int svr_tier_packed_end(const uint8_t desc[SVR_LINE_BYTES]) {
+  int sum = 0;
+  for (int i = 0; i < SVR_PAGE_LINES; i++) sum += (int)svr_desc_get(desc, SVR_DF_CLS, i);
+  return 8 * sum;
+}
+
+int svr_tier_slot_offset(int chunks, int slot) {
+  return SVR_CHUNK_BYTES * chunks - SVR_LINE_BYTES * (slot + 1);
+}
+
+static int tier_slot_of(const uint8_t desc[SVR_LINE_BYTES], int line) {
+  for (int k = 0; k < SVR_NUM_SLOTS; k++) {
+    if (svr_desc_get(desc, SVR_DF_SLOT_VALID, k) &&
+        svr_desc_get(desc, SVR_DF_SLOT_LINE, k) == line) {
+      return k;
+    }
+  }
+  return -1;
+}
+
+int svr_tier_layout_check(const uint8_t desc[SVR_LINE_BYTES], char *text, size_t size) {
+  int faults = 0;
+  size_t used = 0;
+  text[0] = 0;
+
+#define TIER_FAULT(...)                                                    \
+  do {                                                                     \
+    faults++;                                                              \
+    if (used < size) used += (size_t)snprintf(text + used, size - used, __VA_ARGS__); \
+  } while (0)
+
+  if (svr_desc_get(desc, SVR_DF_RSVD, 0)) TIER_FAULT("reserved bit set; ");
+  for (int i = 0; i < SVR_PAGE_LINES; i++) {
+    if (svr_desc_get(desc, SVR_DF_CLS, i) > SVR_CLASS_RAW) TIER_FAULT("line %d reserved class; ", i);
+  }
+
+  if (svr_desc_get(desc, SVR_DF_TIER, 0)) {
+    uint32_t frame = (uint32_t)svr_desc_get(desc, SVR_DF_CHUNK, 0);
+    if (frame == 0) TIER_FAULT("uncompressed page without a frame; ");
+    if (frame & 7u) TIER_FAULT("frame pointer 0x%x not frame aligned; ", frame);
+    return faults;
+  }
+
+  int chunks = svr_tier_chunk_count(desc);
+  for (int k = 0; k < SVR_NUM_CHUNKS; k++) {
+    int null = svr_desc_get(desc, SVR_DF_CHUNK, k) == 0;
+    if (k < chunks && null) TIER_FAULT("chunk %d null below chunk %d; ", k, chunks - 1);
+  }
+  if (chunks > SVR_MAX_CHUNKS) TIER_FAULT("%d chunks; ", chunks);
+  int end = svr_tier_packed_end(desc);
+  if (end > SVR_CHUNK_BYTES * chunks) {
+    TIER_FAULT("packed end %d beyond %d chunks; ", end, chunks);
+  }
+  for (int k = 0; k < SVR_NUM_SLOTS; k++) {
+    if (!svr_desc_get(desc, SVR_DF_SLOT_VALID, k)) continue;
+    int offset = svr_tier_slot_offset(chunks, k);
+    if (offset < end) TIER_FAULT("slot %d at %d below the packed end %d; ", k, offset, end);
+    for (int j = k + 1; j < SVR_NUM_SLOTS; j++) {
+      if (svr_desc_get(desc, SVR_DF_SLOT_VALID, j) &&
+          svr_desc_get(desc, SVR_DF_SLOT_LINE, j) == svr_desc_get(desc, SVR_DF_SLOT_LINE, k)) {
+        TIER_FAULT("slots %d and %d hold one line; ", k, j);
+      }
+    }
+  }
+#undef TIER_FAULT
+  return faults;
+}
+
+int svr_tier_line(const uint8_t desc[SVR_LINE_BYTES], const uint8_t *storage, int line,
+                  uint8_t out[SVR_LINE_BYTES]) {
+  uint8_t stored[SVR_LINE_BYTES];
+  int cls = (int)svr_desc_get(desc, SVR_DF_CLS, line);
+
+  memset(out, 0, SVR_LINE_BYTES);
+  if (svr_desc_get(desc, SVR_DF_TIER, 0)) {
+    if (cls == 0) return 0;
+    if (cls > SVR_CLASS_RAW) return 1;
+    memcpy(out, storage + SVR_LINE_BYTES * line, SVR_LINE_BYTES);
+    return 0;
+  }
+
+  int chunks = svr_tier_chunk_count(desc);
+  int slot = tier_slot_of(desc, line);
+  if (slot >= 0) {
+    int offset = svr_tier_slot_offset(chunks, slot);
+    if (offset < 0) return 1;
+    memcpy(out, storage + offset, SVR_LINE_BYTES);
+    return 0;
+  }
+  if (cls == 0) return 0;
+
+  int offset = 0;
+  for (int j = 0; j < line; j++) offset += 8 * (int)svr_desc_get(desc, SVR_DF_CLS, j);
+  if (offset + 8 * cls > SVR_CHUNK_BYTES * chunks || cls > SVR_CLASS_RAW) return 1;
+  memset(stored, 0, sizeof(stored));
+  memcpy(stored, storage + offset, (size_t)(8 * cls));
+  return svr_decode(cls, stored, out);
+}
+
+int svr_tier_build(const uint8_t lines[SVR_PAGE_LINES][SVR_LINE_BYTES],
+                   const int layout[SVR_PAGE_LINES], const int slot_line[SVR_NUM_SLOTS],
+                   int chunks, const uint32_t ptr[SVR_NUM_CHUNKS], int part,
+                   uint8_t desc[SVR_LINE_BYTES], uint8_t *storage) {
+  uint8_t stored[SVR_LINE_BYTES];
+  int in_slot[SVR_PAGE_LINES];
+
+  memset(desc, 0, SVR_LINE_BYTES);
+  if (chunks < 1 || chunks > SVR_MAX_CHUNKS) return -1;
+  memset(storage, 0, (size_t)(SVR_CHUNK_BYTES * chunks));
+  for (int i = 0; i < SVR_PAGE_LINES; i++) in_slot[i] = 0;
+  for (int k = 0; k < SVR_NUM_SLOTS; k++) {
+    if (slot_line[k] >= 0 && slot_line[k] < SVR_PAGE_LINES) in_slot[slot_line[k]] = 1;
+  }
+
+  /* Packed lines; a line held in a slot keeps its stored form only when it fits */
+  int offset = 0;
+  for (int i = 0; i < SVR_PAGE_LINES; i++) {
+    int cls = layout[i] >= 0 ? layout[i] : svr_class(lines[i]);
+    int fits = svr_stored_form(cls, lines[i], stored) == 0;
+    if (!fits && !in_slot[i]) return -1;
+    if (offset + 8 * cls > SVR_CHUNK_BYTES * chunks) return -1;
+    if (fits) memcpy(storage + offset, stored, (size_t)(8 * cls));
+    svr_desc_set(desc, SVR_DF_CLS, i, (uint64_t)cls);
+    offset += 8 * cls;
+  }
+
+  for (int k = 0; k < SVR_NUM_SLOTS; k++) {
+    if (slot_line[k] < 0) continue;
+    int at = svr_tier_slot_offset(chunks, k);
+    if (at < offset) return -1;
+    memcpy(storage + at, lines[slot_line[k]], SVR_LINE_BYTES);
+    svr_desc_set(desc, SVR_DF_SLOT_VALID, k, 1);
+    svr_desc_set(desc, SVR_DF_SLOT_LINE, k, (uint64_t)slot_line[k]);
+  }
+
+  for (int k = 0; k < chunks; k++) {
+    if (ptr[k] == 0) return -1;
+    svr_desc_set(desc, SVR_DF_CHUNK, k, ptr[k]);
+  }
+  svr_desc_set(desc, SVR_DF_TIER, 0, 0);
+  svr_desc_set(desc, SVR_DF_PART, 0, (uint64_t)part);
+  return 0;
+}

@@ -94,6 +94,68 @@ const char *svr_dpi_desc_str(const svBitVecVal *desc) {
   return text;
 }
 
+/* ============================================================================
+ * Compressed page builder
+ * ============================================================================
+ */
+
+static uint8_t  build_lines[SVR_PAGE_LINES][SVR_LINE_BYTES];
+static int      build_layout[SVR_PAGE_LINES];
+static int      build_slot[SVR_NUM_SLOTS];
+static uint32_t build_ptr[SVR_NUM_CHUNKS];
+static uint8_t  build_storage[SVR_MAX_CHUNKS * SVR_CHUNK_BYTES];
+
+void svr_dpi_tier_build_reset(void) {
+  memset(build_lines, 0, sizeof(build_lines));
+  memset(build_ptr, 0, sizeof(build_ptr));
+  memset(build_storage, 0, sizeof(build_storage));
+  for (int i = 0; i < SVR_PAGE_LINES; i++) build_layout[i] = -1;
+  for (int k = 0; k < SVR_NUM_SLOTS; k++) build_slot[k] = -1;
+}
+
+void svr_dpi_tier_build_line(int index, const svBitVecVal *line, int layout_cls) {
+  if (index < 0 || index >= SVR_PAGE_LINES) return;
+  svr_vec_to_bytes(line, build_lines[index]);
+  build_layout[index] = layout_cls;
+}
+
+void svr_dpi_tier_build_slot(int slot, int line) {
+  if (slot >= 0 && slot < SVR_NUM_SLOTS) build_slot[slot] = line;
+}
+
+void svr_dpi_tier_build_chunk(int index, int ptr) {
+  if (index >= 0 && index < SVR_NUM_CHUNKS) build_ptr[index] = (uint32_t)ptr & 0x07ffffffu;
+}
+
+int svr_dpi_tier_build(int chunks, int part, svBitVecVal *desc) {
+  uint8_t raw[SVR_LINE_BYTES];
+  int status = svr_tier_build((const uint8_t(*)[SVR_LINE_BYTES])build_lines, build_layout,
+                              build_slot, chunks, build_ptr, part, raw, build_storage);
+  svr_bytes_to_vec(raw, desc);
+  return status;
+}
+
+void svr_dpi_tier_storage(int index, svBitVecVal *line) {
+  uint8_t zero[SVR_LINE_BYTES] = {0};
+  if (index < 0 || index >= SVR_MAX_CHUNKS * SVR_CHUNK_BYTES / SVR_LINE_BYTES) {
+    svr_bytes_to_vec(zero, line);
+    return;
+  }
+  svr_bytes_to_vec(build_storage + SVR_LINE_BYTES * index, line);
+}
+
+int svr_dpi_tier_packed_end(const svBitVecVal *desc) {
+  uint8_t raw[SVR_LINE_BYTES];
+  svr_vec_to_bytes(desc, raw);
+  return svr_tier_packed_end(raw);
+}
+
+int svr_dpi_class(const svBitVecVal *line) {
+  uint8_t raw[SVR_LINE_BYTES];
+  svr_vec_to_bytes(line, raw);
+  return svr_class(raw);
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -105,6 +105,42 @@ uint64_t svr_bits_get(const uint8_t *bytes, unsigned lsb, unsigned width);
 void svr_bits_set(uint8_t *bytes, unsigned lsb, unsigned width, uint64_t value);
 
 /* ============================================================================
+ * Tiered page layout
+ * ============================================================================
+ */
+
+/* The ring bit of a tiered page sits in the spare position */
+#define SVR_DF_RING       SVR_DF_SPARE
+#define SVR_CHUNK_BYTES   512
+#define SVR_MAX_CHUNKS    7
+#define SVR_FRAME_BYTES   4096
+
+/* Non-null chunk pointers, and the packed end 8 * sum of the classes */
+int svr_tier_chunk_count(const uint8_t desc[SVR_LINE_BYTES]);
+int svr_tier_packed_end(const uint8_t desc[SVR_LINE_BYTES]);
+
+/* Byte offset of inflation slot k in the chunk concatenation */
+int svr_tier_slot_offset(int chunks, int slot);
+
+/* Layout faults of a tiered descriptor as text; returns the fault count */
+int svr_tier_layout_check(const uint8_t desc[SVR_LINE_BYTES], char *text, size_t size);
+
+/* Host line of a tiered page from its storage: the frame (4096 bytes) of an
+ * uncompressed page, the chunk concatenation of a compressed one. Returns 0,
+ * or 1 on a decode error (line is then zero). */
+int svr_tier_line(const uint8_t desc[SVR_LINE_BYTES], const uint8_t *storage, int line,
+                  uint8_t out[SVR_LINE_BYTES]);
+
+/* Compressed layout of 64 lines. layout[i] is the layout class of line i
+ * (-1 for its natural class), slot_line[k] the line held raw in slot k (-1
+ * for none), ptr[0..chunks-1] the chunk pointers. Fills desc and storage
+ * (chunks * 512 bytes); returns 0, or -1 when the layout does not fit. */
+int svr_tier_build(const uint8_t lines[SVR_PAGE_LINES][SVR_LINE_BYTES],
+                   const int layout[SVR_PAGE_LINES], const int slot_line[SVR_NUM_SLOTS],
+                   int chunks, const uint32_t ptr[SVR_NUM_CHUNKS], int part,
+                   uint8_t desc[SVR_LINE_BYTES], uint8_t *storage);
+
+/* ============================================================================
  * DPI vector conversion (byte i is bits 8i+7:8i)
  * ============================================================================
  */

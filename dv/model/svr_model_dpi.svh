@@ -23,6 +23,16 @@
 //   svr_dpi_desc_set     writes one field; returns 0, or -1 if unknown
 //   svr_dpi_desc_str     one-line text of a descriptor for messages
 //
+// Tiered pages
+//   svr_dpi_tier_build_reset, _line, _slot, _chunk, then svr_dpi_tier_build
+//                        lay out a compressed page: each line with its layout
+//                        class (-1 natural), slot k holding a line raw, chunk
+//                        pointers; returns 0 and the descriptor, or -1 when it
+//                        does not fit; svr_dpi_tier_storage(8*k+j) is then
+//                        DRAM line j of chunk k
+//   svr_dpi_tier_packed_end  8 * sum of the classes of a descriptor
+//   svr_dpi_class        natural class of a line
+//
 // Scoreboard setup, before traffic
 //   svr_sb_reset         clears the image, regions, bursts and messages
 //   svr_sb_option        SvrSbOpt* settings, listed with the declarations
@@ -38,6 +48,16 @@
 //                        and a DRAM line never preloaded counts as zero
 //   svr_sb_page_clear    page-clear command done on a quiet page (any host
 //                        address in the page)
+//
+//   svr_sb_tier_pool_set, _ring_set, _quota_set
+//                        pools, stacks (STACK_SIZE), MSCH_MAP.BANK_LSB, rings
+//                        and the quotas the walk holds usage to
+//   svr_sb_tier_push     entries pushed by a free-range push (pool 1: chunks)
+//   svr_sb_tier_may_poison  an error aimed at a tiered page's storage: from
+//                        this cycle the page may be poisoned, and line_lost
+//                        also makes the line's content unknown
+//   A tiered descriptor preloaded after its storage lines makes the page's
+//   idle lines derive again from that storage.
 //
 // Scoreboard, one call per handshake in the cycle it happens
 //   svr_sb_aw, svr_sb_ar  address handshake (len, size and burst as on the
@@ -67,7 +87,13 @@
 //   read DRAM at svr_sb_walk_addr(i) by backdoor and pass it to
 //   svr_sb_walk_put(i, line); svr_sb_walk_end() checks every descriptor and
 //   home slot of each compress-in-place page touched and every bypass line
-//   touched, and returns the number of mismatches.
+//   touched, and returns the number of mismatches. With tiered regions,
+//   CMD_POOL_SYNC runs before the walk, every stack's POOL_COUNT and POOL_LOST
+//   and every partition's CNT FRAMES and CHUNKS go to svr_sb_tier_stack_set
+//   and svr_sb_tier_usage_set, and after the first n lines are put,
+//   m = svr_sb_walk_more() lists the storage and stack lines n..m-1. Every
+//   descriptor of every tiered region is then decoded and checked, with the
+//   allocator's ownership and accounting.
 
 `ifndef SVR_MODEL_DPI_SVH
 `define SVR_MODEL_DPI_SVH
@@ -118,6 +144,34 @@ import "DPI-C" function int svr_dpi_desc_set(
 );
 import "DPI-C" function string svr_dpi_desc_str(input bit [511:0] desc);
 
+localparam int SvrDfRing = SvrDfSpare;
+
+import "DPI-C" function void svr_dpi_tier_build_reset();
+import "DPI-C" function void svr_dpi_tier_build_line(
+  input int index,
+  input bit [511:0] line,
+  input int layout_cls
+);
+import "DPI-C" function void svr_dpi_tier_build_slot(
+  input int slot,
+  input int line
+);
+import "DPI-C" function void svr_dpi_tier_build_chunk(
+  input int index,
+  input int ptr
+);
+import "DPI-C" function int svr_dpi_tier_build(
+  input  int chunks,
+  input  int part,
+  output bit [511:0] desc
+);
+import "DPI-C" function void svr_dpi_tier_storage(
+  input  int index,
+  output bit [511:0] line
+);
+import "DPI-C" function int svr_dpi_tier_packed_end(input bit [511:0] desc);
+import "DPI-C" function int svr_dpi_class(input bit [511:0] line);
+
 // ============================================================================
 // Scoreboard
 // ============================================================================
@@ -133,9 +187,12 @@ localparam int SvrSbOptPoisonWindow = 0;
 localparam int SvrSbOptRequireReport = 1;
 localparam int SvrSbOptVerbose = 2;
 localparam int SvrSbOptMaxHistory = 3;
+localparam int SvrSbOptTierSpace = 4;
+localparam int SvrSbOptTierRingLost = 5;
 
 localparam int SvrModeBypass = 0;
 localparam int SvrModeCip = 1;
+localparam int SvrModeTiered = 2;
 
 import "DPI-C" function void svr_sb_reset();
 import "DPI-C" function int svr_sb_option(
@@ -202,6 +259,47 @@ import "DPI-C" function int svr_sb_inject(
   input int is_write
 );
 
+import "DPI-C" function void svr_sb_tier_pool_set(
+  input int frame_base,
+  input int frame_limit,
+  input int chunk_base,
+  input int chunk_limit,
+  input int stack_base,
+  input int stack_size,
+  input int bank_lsb
+);
+import "DPI-C" function void svr_sb_tier_ring_set(
+  input int part,
+  input int base,
+  input int size
+);
+import "DPI-C" function void svr_sb_tier_quota_set(
+  input int part,
+  input int frame_quota,
+  input int frame_rsv,
+  input int chunk_quota,
+  input int chunk_rsv
+);
+import "DPI-C" function void svr_sb_tier_push(
+  input int chunk_pool,
+  input longint count
+);
+import "DPI-C" function void svr_sb_tier_may_poison(
+  input longint cycle,
+  input longint host_addr,
+  input int line_lost
+);
+import "DPI-C" function void svr_sb_tier_stack_set(
+  input int stack,
+  input int count,
+  input int lost
+);
+import "DPI-C" function void svr_sb_tier_usage_set(
+  input int part,
+  input int frames,
+  input int chunks
+);
+
 import "DPI-C" function int svr_sb_errors();
 import "DPI-C" function string svr_sb_message();
 import "DPI-C" function int svr_sb_outstanding();
@@ -218,6 +316,7 @@ import "DPI-C" function void svr_sb_walk_put(
   input int index,
   input bit [511:0] data
 );
+import "DPI-C" function int svr_sb_walk_more();
 import "DPI-C" function int svr_sb_walk_end();
 
 `endif

@@ -163,6 +163,7 @@ typedef struct {
  */
 
 sb_region_t sb_regions[SB_NUM_REGIONS];
+sb_tier_t   sb_tier;
 
 static sb_map64_t   line_map;
 static sb_line_t  **line_list;
@@ -291,6 +292,7 @@ void svr_sb_init(void) {
   inject_count = inject_cap = 0;
 
   memset(sb_regions, 0, sizeof(sb_regions));
+  memset(&sb_tier, 0, sizeof(sb_tier));
   msg_head = msg_count = 0;
   error_total = error_new = 0;
   memset(stats, 0, sizeof(stats));
@@ -302,6 +304,8 @@ int svr_sb_set_option(int option, int64_t value) {
     case SVR_SB_OPT_REQUIRE_REPORT: opt_require_report = value; return 0;
     case SVR_SB_OPT_VERBOSE: opt_verbose = value; return 0;
     case SVR_SB_OPT_MAX_HISTORY: opt_max_history = value < 4 ? 4 : value; return 0;
+    case SVR_SB_OPT_TIER_SPACE: sb_tier.space_err = value; return 0;
+    case SVR_SB_OPT_TIER_RING_LOST: sb_tier.ring_lost = value; return 0;
     default: return -1;
   }
 }
@@ -356,7 +360,8 @@ static int map_dram_addr(uint64_t dram_addr, uint64_t *host_line) {
     }
 
     uint64_t desc_off = (dram_addr - (uint64_t)region->desc_base * 4096) & SB_DRAM_MASK;
-    if (region->mode == SVR_MODE_CIP && desc_off / 64 < pages) {
+    if ((region->mode == SVR_MODE_CIP || region->mode == SVR_MODE_TIERED) &&
+        desc_off / 64 < pages) {
       *host_line = (region->base_page + desc_off / 64) * 64;
       if (region_of_page(*host_line >> 6) == r) return 2;
     }
@@ -423,7 +428,7 @@ static uint64_t written_page_key(const sb_map_t *map) {
 }
 
 static void written_mark_line(const sb_map_t *map) {
-  if (map->region < 0) return;
+  if (map->region < 0 || map->mode == SVR_MODE_TIERED) return;
   written_set(written_data_key(map), SB_WR_WRITTEN);
   if (map->mode == SVR_MODE_CIP) written_set(written_desc_key(map), SB_WR_WRITTEN);
 }
@@ -438,8 +443,10 @@ static void page_initial(sb_page_t *page, const sb_map_t *map) {
   page->poison_cycle = SB_NEVER;
   page->poison_hard = 0;
   page->wb_error = 0;
+  page->taint_cycle = SB_NEVER;
   memset(page->initial_desc, 0, SVR_LINE_BYTES);
-  if (map && map->mode == SVR_MODE_CIP && written_get(written_page_key(map)) != SB_WR_ZEROED) {
+  if (map && (map->mode == SVR_MODE_CIP || map->mode == SVR_MODE_TIERED) &&
+      written_get(written_page_key(map)) != SB_WR_ZEROED) {
     memcpy(page->initial_desc, dram_initial(map->desc_addr), SVR_LINE_BYTES);
     if (svr_desc_get(page->initial_desc, SVR_DF_POISON, 0)) {
       page->poison_cycle = 0;
@@ -457,6 +464,33 @@ sb_page_t *sb_page_get(uint64_t host_page, const sb_map_t *map) {
   page_initial(page, map);
   map64_insert(&page_map, host_page, page);
   return page;
+}
+
+/* A tiered line is decoded from the preloaded descriptor and storage. Moves
+ * keep the host-visible content, so the preload stays valid for every line
+ * not written since, wherever the page has gone. */
+static void tier_line_initial(sb_line_t *line) {
+  static uint8_t storage[SVR_FRAME_BYTES];
+  sb_page_t *page = sb_page_get(line->key >> 6, &line->map);
+  const uint8_t *desc = page->initial_desc;
+
+  if (written_get(written_page_key(&line->map)) == SB_WR_ZEROED) return;
+  if (svr_desc_get(desc, SVR_DF_TIER, 0)) {
+    uint64_t frame = (uint64_t)svr_desc_get(desc, SVR_DF_CHUNK, 0) * SVR_CHUNK_BYTES;
+    memcpy(storage + 64 * line->map.line_index,
+           dram_initial(frame + 64 * (uint64_t)line->map.line_index), SVR_LINE_BYTES);
+  } else {
+    int chunks = svr_tier_chunk_count(desc);
+    if (chunks > SVR_MAX_CHUNKS) chunks = SVR_MAX_CHUNKS;
+    for (int k = 0; k < chunks; k++) {
+      uint64_t base = (uint64_t)svr_desc_get(desc, SVR_DF_CHUNK, k) * SVR_CHUNK_BYTES;
+      for (int j = 0; j < SVR_CHUNK_BYTES / SVR_LINE_BYTES; j++) {
+        memcpy(storage + SVR_CHUNK_BYTES * k + 64 * j, dram_initial(base + 64 * (uint64_t)j),
+               SVR_LINE_BYTES);
+      }
+    }
+  }
+  line->base.err = svr_tier_line(desc, storage, line->map.line_index, line->base.data);
 }
 
 /* Host-visible value of a line from the DRAM content before traffic. No
@@ -487,6 +521,8 @@ static void line_initial(sb_line_t *line) {
     memcpy(stored, dram_initial(line->map.data_addr), SVR_LINE_BYTES);
     if (cls >= 1 && cls <= 4) memset(stored + 32, 0, 32);
     line->base.err = svr_decode(cls, stored, line->base.data);
+  } else if (line->map.mode == SVR_MODE_TIERED) {
+    tier_line_initial(line);
   } else {
     line->base.known = 0;
   }
@@ -593,6 +629,9 @@ void svr_sb_clear(uint64_t cycle, uint64_t host_addr) {
 
   /* The command rewrites the descriptor of a compress-in-place page */
   sb_map_t map = sb_map_host_line(host_page << 6);
+  if (map.region >= 0 && map.mode == SVR_MODE_TIERED) {
+    written_set(written_page_key(&map), SB_WR_ZEROED);
+  }
   if (map.region >= 0 && map.mode == SVR_MODE_CIP) {
     written_set(written_page_key(&map), SB_WR_ZEROED);
     for (int i = 0; i < SVR_PAGE_LINES; i++) {
@@ -605,6 +644,7 @@ void svr_sb_clear(uint64_t cycle, uint64_t host_addr) {
   if (page) {
     page->poison_cycle = SB_NEVER;
     page->poison_hard = 0;
+    page->taint_cycle = SB_NEVER;
     memset(page->initial_desc, 0, SVR_LINE_BYTES);
   }
   for (int i = 0; i < line_count; i++) {
@@ -897,6 +937,12 @@ static const char *resp_name(int resp) {
  */
 
 static int page_poison_state(const sb_line_t *line, uint64_t cycle, uint64_t start_cycle) {
+  if (line->map.mode == SVR_MODE_TIERED) {
+    sb_page_t *page = (sb_page_t *)map64_find(&page_map, line->key >> 6);
+    if (!page) return 0;
+    if (page->poison_hard) return 2;
+    return page->taint_cycle != SB_NEVER && cycle >= page->taint_cycle;
+  }
   if (line->map.mode != SVR_MODE_CIP) return 0;
   sb_page_t *page = (sb_page_t *)map64_find(&page_map, line->key >> 6);
   if (!page || page->poison_cycle == SB_NEVER || cycle < page->poison_cycle) return 0;
@@ -956,6 +1002,11 @@ int svr_sb_on_w(uint64_t cycle, const uint8_t data[SVR_LINE_BYTES], uint64_t str
   entry->kind = SB_WK_WRITE;
   memcpy(entry->data, data, SVR_LINE_BYTES);
   entry->status = poison == 2 ? SB_WS_DROPPED : poison == 1 ? SB_WS_UNCERTAIN : SB_WS_PENDING;
+  if (line->map.mode == SVR_MODE_TIERED) {
+    sb_page_t *page = sb_page_get(host_line >> 6, &line->map);
+    page->writers |= 1u << (b->user & (SB_NUM_PARTS - 1));
+    if (sb_tier.space_err && entry->status == SB_WS_PENDING) entry->status = SB_WS_UNCERTAIN;
+  }
 
   /* The merge read of a partial write fails on a line that fails to decode */
   if (entry->status == SB_WS_PENDING && strb != SB_ALL_BYTES) {
@@ -1343,12 +1394,34 @@ static void inject_collect_writes(sb_inject_t *inj, uint64_t key, int whole_page
   }
 }
 
+/* Pools, stacks and rings of tiered mode hold no fixed host line; the test
+ * names the pages such an error may poison */
+static int tier_structure(uint64_t dram_addr) {
+  if (!sb_tier.pool_set) return 0;
+  uint64_t addr = dram_addr & SB_DRAM_MASK;
+  uint64_t frame = addr >> 12, chunk = addr >> 9;
+  if (frame >= sb_tier.frame_base && frame <= sb_tier.frame_limit) return 1;
+  if (chunk >= sb_tier.chunk_base && chunk <= sb_tier.chunk_limit) return 1;
+  uint64_t stacks = (uint64_t)sb_tier.stack_base * 4096;
+  if (addr >= stacks && addr < stacks + ((uint64_t)SB_NUM_STACKS << (sb_tier.stack_size + 2))) {
+    return 1;
+  }
+  for (int p = 0; p < SB_NUM_PARTS; p++) {
+    uint64_t ring = (uint64_t)sb_tier.ring_base[p] * 4096;
+    if (sb_tier.ring_size[p] && addr >= ring && addr < ring + 4 * (uint64_t)sb_tier.ring_size[p]) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
 int svr_sb_on_inject(uint64_t cycle, uint64_t dram_addr, int is_write) {
   error_new = 0;
   uint64_t host_line = 0;
   int kind = map_dram_addr(dram_addr, &host_line);
   stats[3]++;
 
+  if (kind == 0 && tier_structure(dram_addr)) return error_new;
   if (kind == 0) {
     sb_report("cycle %llu: injected error at DRAM 0x%09llx maps to no host line or descriptor",
               (unsigned long long)cycle, (unsigned long long)dram_addr);
@@ -1442,4 +1515,71 @@ int svr_sb_final_check(void) {
     }
   }
   return error_total;
+}
+
+/* ============================================================================
+ * Tiered mode
+ * ============================================================================
+ */
+
+void svr_sb_tier_pool(uint32_t frame_base, uint32_t frame_limit, uint32_t chunk_base,
+                      uint32_t chunk_limit, uint32_t stack_base, int stack_size, int bank_lsb) {
+  sb_tier.pool_set = 1;
+  sb_tier.frame_base = frame_base;
+  sb_tier.frame_limit = frame_limit;
+  sb_tier.chunk_base = chunk_base;
+  sb_tier.chunk_limit = chunk_limit;
+  sb_tier.stack_base = stack_base;
+  sb_tier.stack_size = stack_size;
+  sb_tier.bank_lsb = bank_lsb;
+}
+
+void svr_sb_tier_ring(int part, uint32_t base, uint32_t size) {
+  sb_tier.ring_base[part & (SB_NUM_PARTS - 1)] = base;
+  sb_tier.ring_size[part & (SB_NUM_PARTS - 1)] = size;
+}
+
+void svr_sb_tier_quota(int part, uint32_t frame_quota, uint32_t frame_rsv, uint32_t chunk_quota,
+                       uint32_t chunk_rsv) {
+  part &= SB_NUM_PARTS - 1;
+  sb_tier.quota[0][part] = frame_quota;
+  sb_tier.rsv[0][part] = frame_rsv;
+  sb_tier.quota[1][part] = chunk_quota;
+  sb_tier.rsv[1][part] = chunk_rsv;
+}
+
+void svr_sb_tier_pushed(int chunk_pool, uint64_t count) { sb_tier.pushed[chunk_pool != 0] += count; }
+
+void svr_sb_tier_taint(uint64_t cycle, uint64_t host_addr, int line_lost) {
+  uint64_t host_line = host_addr >> 6;
+  sb_line_t *line = sb_line_get(host_line);
+  if (line->map.mode != SVR_MODE_TIERED) {
+    sb_report("cycle %llu: taint of 0x%llx outside a tiered region", (unsigned long long)cycle,
+              (unsigned long long)host_addr);
+    return;
+  }
+  sb_page_t *page = sb_page_get(host_line >> 6, &line->map);
+  if (page->taint_cycle == SB_NEVER) page->taint_cycle = cycle;
+  inject_collect_writes(NULL, host_line >> 6, 1, 0);
+  if (line_lost) {
+    sb_entry_t *entry = line_append(line);
+    entry->cycle = cycle;
+    entry->kind = SB_WK_TAINT;
+    entry->status = SB_WS_APPLIED;
+    entry->strb = SB_ALL_BYTES;
+  }
+}
+
+void svr_sb_tier_stack(int stack, uint32_t count, uint32_t lost) {
+  if (stack < 0 || stack >= SB_NUM_STACKS) return;
+  sb_tier.status_set = 1;
+  sb_tier.stack_count[stack] = count;
+  sb_tier.stack_lost[stack] = lost;
+}
+
+void svr_sb_tier_usage(int part, uint32_t frames, uint32_t chunks) {
+  part &= SB_NUM_PARTS - 1;
+  sb_tier.usage_set[part] = 1;
+  sb_tier.usage[0][part] = frames;
+  sb_tier.usage[1][part] = chunks;
 }

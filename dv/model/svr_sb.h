@@ -28,6 +28,8 @@ extern "C" {
 #define SVR_SB_OPT_REQUIRE_REPORT 1  /* a data read error must reach a host response */
 #define SVR_SB_OPT_VERBOSE        2  /* print each mismatch as it is found */
 #define SVR_SB_OPT_MAX_HISTORY    3  /* writes kept per line before forced folding */
+#define SVR_SB_OPT_TIER_SPACE     4  /* a tiered write may be refused for space (code 13) */
+#define SVR_SB_OPT_TIER_RING_LOST 5  /* ring entries may be lost, ring bits are not checked */
 
 /* ============================================================================
  * Setup
@@ -70,6 +72,28 @@ int svr_sb_final_check(void);
 void svr_sb_stats(uint64_t counts[8]);
 
 /* ============================================================================
+ * Tiered mode
+ * ============================================================================
+ */
+
+/* Pools, stacks and rings as programmed; tiered descriptors are read as
+ * software sees them, so these only feed the walk's accounting */
+void svr_sb_tier_pool(uint32_t frame_base, uint32_t frame_limit, uint32_t chunk_base,
+                      uint32_t chunk_limit, uint32_t stack_base, int stack_size, int bank_lsb);
+void svr_sb_tier_ring(int part, uint32_t base, uint32_t size);
+void svr_sb_tier_quota(int part, uint32_t frame_quota, uint32_t frame_rsv, uint32_t chunk_quota,
+                       uint32_t chunk_rsv);
+void svr_sb_tier_pushed(int chunk_pool, uint64_t count);
+
+/* A page that may be poisoned from this cycle on (an error injected on its
+ * storage); line_lost also makes the addressed line unknown */
+void svr_sb_tier_taint(uint64_t cycle, uint64_t host_addr, int line_lost);
+
+/* Status read after CMD_POOL_SYNC, before the walk */
+void svr_sb_tier_stack(int stack, uint32_t count, uint32_t lost);
+void svr_sb_tier_usage(int part, uint32_t frames, uint32_t chunks);
+
+/* ============================================================================
  * Quiescence walk
  * ============================================================================
  */
@@ -77,6 +101,9 @@ void svr_sb_stats(uint64_t counts[8]);
 int svr_walk_begin(void);
 uint64_t svr_walk_addr(int index);
 void svr_walk_put(int index, const uint8_t data[64]);
+/* Storage lines of tiered pages and stack lines, once the descriptors are
+ * in; returns the new address count */
+int svr_walk_more(void);
 int svr_walk_end(void);
 
 #ifdef __cplusplus

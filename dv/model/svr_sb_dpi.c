@@ -68,6 +68,43 @@ int svr_sb_inject(long long cycle, long long dram_addr, int is_write) {
 }
 
 /* ============================================================================
+ * Tiered mode
+ * ============================================================================
+ */
+
+void svr_sb_tier_pool_set(int frame_base, int frame_limit, int chunk_base, int chunk_limit,
+                          int stack_base, int stack_size, int bank_lsb) {
+  svr_sb_tier_pool((uint32_t)frame_base, (uint32_t)frame_limit, (uint32_t)chunk_base,
+                   (uint32_t)chunk_limit, (uint32_t)stack_base, stack_size, bank_lsb);
+}
+
+void svr_sb_tier_ring_set(int part, int base, int size) {
+  svr_sb_tier_ring(part, (uint32_t)base, (uint32_t)size);
+}
+
+void svr_sb_tier_quota_set(int part, int frame_quota, int frame_rsv, int chunk_quota,
+                           int chunk_rsv) {
+  svr_sb_tier_quota(part, (uint32_t)frame_quota, (uint32_t)frame_rsv, (uint32_t)chunk_quota,
+                    (uint32_t)chunk_rsv);
+}
+
+void svr_sb_tier_push(int chunk_pool, long long count) {
+  svr_sb_tier_pushed(chunk_pool, (uint64_t)count);
+}
+
+void svr_sb_tier_may_poison(long long cycle, long long host_addr, int line_lost) {
+  svr_sb_tier_taint((uint64_t)cycle, (uint64_t)host_addr, line_lost);
+}
+
+void svr_sb_tier_stack_set(int stack, int count, int lost) {
+  svr_sb_tier_stack(stack, (uint32_t)count, (uint32_t)lost);
+}
+
+void svr_sb_tier_usage_set(int part, int frames, int chunks) {
+  svr_sb_tier_usage(part, (uint32_t)frames, (uint32_t)chunks);
+}
+
+/* ============================================================================
  * Status
  * ============================================================================
  */
@@ -104,6 +141,8 @@ void svr_sb_walk_put(int index, const svBitVecVal *data) {
   svr_vec_to_bytes(data, bytes);
   svr_walk_put(index, bytes);
 }
+
+int svr_sb_walk_more(void) { return svr_walk_more(); }
 
 int svr_sb_walk_end(void) { return svr_walk_end(); }
 

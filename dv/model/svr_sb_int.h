@@ -90,6 +90,8 @@ typedef struct {
   int      poison_hard;   /* poisoned before traffic */
   int      wb_error;
   uint8_t  initial_desc[SVR_LINE_BYTES];
+  uint64_t taint_cycle;   /* tiered: may be poisoned from here, SB_NEVER if not */
+  uint32_t writers;       /* tiered: partitions that wrote the page */
 } sb_page_t;
 
 /* Candidate values of a line, deduplicated */
@@ -98,6 +100,38 @@ typedef struct {
   int        n;
   int        collapsed;
 } sb_valset_t;
+
+/* ============================================================================
+ * Tiered-mode configuration and status for the walk
+ * ============================================================================
+ */
+
+#define SB_NUM_PARTS   16
+#define SB_NUM_STACKS  51
+#define SB_FRAME_LISTS 17
+
+typedef struct {
+  int      pool_set;
+  uint32_t frame_base, frame_limit;
+  uint32_t chunk_base, chunk_limit;
+  uint32_t stack_base;
+  int      stack_size;
+  int      bank_lsb;
+  uint32_t ring_base[SB_NUM_PARTS];
+  uint32_t ring_size[SB_NUM_PARTS];
+  uint32_t quota[2][SB_NUM_PARTS];     /* frames, chunks */
+  uint32_t rsv[2][SB_NUM_PARTS];
+  uint64_t pushed[2];
+  int      status_set;
+  uint32_t stack_count[SB_NUM_STACKS];
+  uint32_t stack_lost[SB_NUM_STACKS];
+  int      usage_set[SB_NUM_PARTS];
+  uint32_t usage[2][SB_NUM_PARTS];
+  int64_t  space_err;
+  int64_t  ring_lost;
+} sb_tier_t;
+
+extern sb_tier_t sb_tier;
 
 /* ============================================================================
  * Shared between the scoreboard and the walk

@@ -6,7 +6,8 @@ REFMODEL_CC     ?= gcc
 REFMODEL_CFLAGS := -std=c11 -O1 -Wall -Wextra -Werror -Idv/model
 REFMODEL_SRCS   := dv/model/svr_format.c dv/model/svr_desc.c dv/model/svr_sb.c \
                    dv/model/svr_walk.c
-REFMODEL_TEST   := dv/model_test/refmodel_test.c dv/model_test/refmodel_sb_test.c
+REFMODEL_TEST   := dv/model_test/refmodel_test.c dv/model_test/refmodel_sb_test.c \
+                   dv/model_test/refmodel_tier_test.c
 
 TESTS += refmodel
 

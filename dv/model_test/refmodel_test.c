@@ -742,6 +742,7 @@ static void test_descriptor(void) {
  */
 
 int refmodel_sb_tests(int *checks);
+int refmodel_tier_tests(int *checks);
 
 int main(void) {
   test_forms();
@@ -754,6 +755,8 @@ int main(void) {
 
   int sb_checks = 0;
   failures += refmodel_sb_tests(&sb_checks);
+  checks += sb_checks;
+  failures += refmodel_tier_tests(&sb_checks);
   checks += sb_checks;
 
   printf("  %d checks, %d failures\n", checks, failures);
