@@ -1,0 +1,2 @@
+rtl/qos/svr_qos_bucket.sv
+rtl/qos/svr_qos.sv

@@ -1,0 +1,1 @@
+rtl/qos/svr_qos_chk.sv
