@@ -5,4 +5,5 @@ rtl/mdc/svr_mdc_data.sv
 rtl/mdc/svr_mdc_mshr.sv
 rtl/mdc/svr_mdc_wb.sv
 rtl/mdc/svr_mdc_int.sv
+rtl/mdc/svr_mdc_lock.sv
 rtl/mdc/svr_mdc.sv

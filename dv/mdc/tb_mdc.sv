@@ -48,6 +48,34 @@ module tb_mdc;
   logic                        clear_done;
   logic                        err_valid;
   svr_err_t                    err;
+  svr_mode_e                   clear_mode;
+  logic                        clear_fail;
+
+  // tiered-mode ports
+  logic          [NumEng-1:0]                eng_valid;
+  logic          [NumEng-1:0]                eng_ready;
+  svr_eop_t      [NumEng-1:0]                eng_op;
+  svr_desc_t     [NumEng-1:0]                eng_stage;
+  logic                                      eng_rsp_valid;
+  svr_ersp_t                                 eng_rsp;
+  svr_pool_cfg_t                             pool_cfg;
+  logic          [NumPart-1:0]               frame_valid;
+  logic          [NumPart-1:0][ChunkPtrW-1:0] frame_ptr;
+  logic                                      frame_take;
+  logic          [PartW-1:0]                 frame_part;
+  logic                                      free_valid;
+  logic                                      free_ready;
+  svr_free_t                                 free_data;
+  logic                                      append_valid;
+  svr_pgref_t                                append_pg;
+  logic          [NumPart-1:0]               append_ok;
+  logic                                      promote_valid;
+  svr_pgref_t                                promote_pg;
+  logic          [NumPart-1:0]               force_vec;
+  logic          [NumPart-1:0]               lapfail;
+  logic                                      rpk_valid;
+  svr_pgref_t                                rpk_pg;
+  logic          [NumPart-1:0]               capfail;
 
   svr_mdc u_dut (
     .clk_i                 (clk),
@@ -78,9 +106,35 @@ module tb_mdc;
     .csr_mdc_clear_valid_i (clear_valid),
     .csr_mdc_clear_ready_o (clear_ready),
     .csr_mdc_clear_line_i  (clear_line),
+    .csr_mdc_clear_mode_i  (clear_mode),
     .mdc_csr_clear_done_o  (clear_done),
+    .mdc_csr_clear_fail_o  (clear_fail),
     .mdc_csr_err_valid_o   (err_valid),
-    .mdc_csr_err_o         (err)
+    .mdc_csr_err_o         (err),
+    .eng_mdc_valid_i       (eng_valid),
+    .eng_mdc_ready_o       (eng_ready),
+    .eng_mdc_op_i          (eng_op),
+    .eng_mdc_stage_i       (eng_stage),
+    .mdc_eng_rsp_valid_o   (eng_rsp_valid),
+    .mdc_eng_rsp_o         (eng_rsp),
+    .csr_mdc_pool_i        (pool_cfg),
+    .alloc_mdc_frame_valid_i(frame_valid),
+    .alloc_mdc_frame_i     (frame_ptr),
+    .mdc_alloc_frame_take_o(frame_take),
+    .mdc_alloc_frame_part_o(frame_part),
+    .mdc_alloc_free_valid_o(free_valid),
+    .mdc_alloc_free_ready_i(free_ready),
+    .mdc_alloc_free_o      (free_data),
+    .mdc_tier_append_valid_o(append_valid),
+    .mdc_tier_append_o     (append_pg),
+    .tier_mdc_append_ok_i  (append_ok),
+    .mdc_tier_promote_valid_o(promote_valid),
+    .mdc_tier_promote_o    (promote_pg),
+    .mdc_tier_force_o      (force_vec),
+    .tier_mdc_lapfail_i    (lapfail),
+    .mdc_rpk_req_valid_o   (rpk_valid),
+    .mdc_rpk_req_o         (rpk_pg),
+    .rpk_mdc_capfail_i     (capfail)
   );
 
   // ==========================================================================
@@ -649,6 +703,17 @@ module tb_mdc;
     clear_line  = '0;
     hold_wb_resp = 1'b0;
     ldec_hold    = 1'b0;
+    clear_mode   = ModeCip;
+    eng_valid    = '0;
+    eng_op       = '0;
+    eng_stage    = '0;
+    pool_cfg     = '0;
+    frame_valid  = '0;
+    frame_ptr    = '0;
+    free_ready   = 1'b1;
+    append_ok    = '1;
+    lapfail      = '0;
+    capfail      = '0;
     for (int p = 0; p < NumPart; p++) begin
       part_cfg[p] = '0;
       part_cfg[p].mshr_max = 5'd16;

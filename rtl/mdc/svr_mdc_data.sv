@@ -16,8 +16,10 @@ module svr_mdc_data
 
     // modify slot
     output svr_desc_t m_desc_o,
+    output mdc_lay_t  m_lay_o,
     input  logic      m_wr_i,
     input  svr_desc_t m_wr_desc_i,
+    input  mdc_lay_t  m_wr_lay_i,
 
     // occupancy for issue
     output logic             s3_held_o,
@@ -29,32 +31,34 @@ module svr_mdc_data
   // ==========================================================================
   // Update buffer
   // ==========================================================================
-  logic      [MdcUpdBuf-1:0]                   buf_valid_q;
-  logic      [MdcUpdBuf-1:0]                   buf_dirty_q;
-  logic      [MdcUpdBuf-1:0][     MdcIdxW-1:0] buf_idx_q;
-  svr_desc_t [MdcUpdBuf-1:0]                   buf_data_q;
+  logic      [MdcUpdNum-1:0]                   buf_valid_q;
+  logic      [MdcUpdNum-1:0]                   buf_dirty_q;
+  logic      [MdcUpdNum-1:0][     MdcIdxW-1:0] buf_idx_q;
+  svr_desc_t [MdcUpdNum-1:0]                   buf_data_q;
+  mdc_lay_t  [MdcUpdNum-1:0]                   buf_lay_q;
 
   // stage registers
   logic                                        s3_look_q;
   logic                                        s3_need_q;
   logic      [  MdcIdxW-1:0]                   s3_idx_q;
-  logic      [MdcUpdBuf-1:0]                   s3_match_q;
+  logic      [MdcUpdNum-1:0]                   s3_match_q;
   logic                                        s4_look_q;
   logic                                        s4_read_q;
   logic      [  MdcIdxW-1:0]                   s4_idx_q;
-  logic      [MdcUpdBuf-1:0]                   s4_hold_q;
+  logic      [MdcUpdNum-1:0]                   s4_hold_q;
   logic                                        m_look_q;
   logic      [  MdcIdxW-1:0]                   m_idx_q;
-  logic      [MdcUpdBuf-1:0]                   m_match_q;
+  logic      [MdcUpdNum-1:0]                   m_match_q;
   logic                                        m_same_q;
-  logic      [MdcUpdBuf-1:0]                   m_hold_q;
+  logic      [MdcUpdNum-1:0]                   m_hold_q;
   svr_desc_t                                   m_bank_q;
+  mdc_lay_t                                    m_bank_lay_q;
   logic      [  MdcUpdW-1:0]                   last_entry_q;
 
-  logic      [MdcUpdBuf-1:0]                   s2_match;
-  logic      [MdcUpdBuf-1:0]                   s4_match;
-  logic      [MdcUpdBuf-1:0]                   alloc_onehot;
-  logic      [MdcUpdBuf-1:0]                   free_mask;
+  logic      [MdcUpdNum-1:0]                   s2_match;
+  logic      [MdcUpdNum-1:0]                   s4_match;
+  logic      [MdcUpdNum-1:0]                   alloc_onehot;
+  logic      [MdcUpdNum-1:0]                   free_mask;
   logic      [  MdcUpdW-1:0]                   free_entry;
   logic      [  MdcUpdW-1:0]                   match_entry;
   logic                                        m_buf_hit;
@@ -66,10 +70,11 @@ module svr_mdc_data
   logic      [ MdcBanks-1:0]                   bank_we;
   logic      [ MdcBanks-1:0][MdcBankAddrW-1:0] bank_addr;
   svr_desc_t [ MdcBanks-1:0]                   bank_rdata;
+  mdc_lay_t  [ MdcBanks-1:0]                   bank_lay_rdata;
   logic                                        s3_read;
   logic      [ MdcBankW-1:0]                   s3_bank;
   logic      [ MdcBankW-1:0]                   s4_bank;
-  logic      [MdcUpdBuf-1:0]                   drain_cand;
+  logic      [MdcUpdNum-1:0]                   drain_cand;
   logic                                        drain;
   logic      [  MdcUpdW-1:0]                   drain_entry;
   logic      [ MdcBankW-1:0]                   drain_bank;
@@ -88,7 +93,7 @@ module svr_mdc_data
   // Forwarding compares
   // ==========================================================================
   always_comb begin
-    for (int unsigned k = 0; k < MdcUpdBuf; k++) begin
+    for (int unsigned k = 0; k < MdcUpdNum; k++) begin
       s2_match[k] = buf_valid_q[k] && buf_idx_q[k] == s2_idx_i;
       s4_match[k] = buf_valid_q[k] && buf_idx_q[k] == s4_idx_q;
     end
@@ -101,7 +106,7 @@ module svr_mdc_data
   always_comb begin
     free_entry = '0;
 
-    for (int k = int'(MdcUpdBuf) - 1; k >= 0; k--) begin
+    for (int k = int'(MdcUpdNum) - 1; k >= 0; k--) begin
       if (free_mask[k]) begin
         free_entry = MdcUpdW'(unsigned'(k));
 
@@ -111,7 +116,7 @@ module svr_mdc_data
 
   always_comb begin
     match_entry = '0;
-    for (int k = int'(MdcUpdBuf) - 1; k >= 0; k--) begin
+    for (int k = int'(MdcUpdNum) - 1; k >= 0; k--) begin
       if (m_match_q[k]) begin
         match_entry = MdcUpdW'(unsigned'(k));
       end
@@ -124,6 +129,7 @@ module svr_mdc_data
   assign m_buf_hit = m_same_q || (|m_match_q);
   assign m_entry   = m_same_q ? last_entry_q : match_entry;
   assign m_desc_o  = m_buf_hit ? buf_data_q[m_entry] : m_bank_q;
+  assign m_lay_o   = m_buf_hit ? buf_lay_q[m_entry] : m_bank_lay_q;
   assign wr_entry  = m_buf_hit ? m_entry : free_entry;
 
   always_comb begin
@@ -141,7 +147,7 @@ module svr_mdc_data
   assign s4_bank = bank_of(s4_idx_q);
 
   always_comb begin
-    for (int unsigned k = 0; k < MdcUpdBuf; k++) begin
+    for (int unsigned k = 0; k < MdcUpdNum; k++) begin
       drain_cand[k] = buf_valid_q[k] && buf_dirty_q[k] &&
           !(s3_read && bank_of(buf_idx_q[k]) == s3_bank);
     end
@@ -150,7 +156,7 @@ module svr_mdc_data
   always_comb begin
     drain_entry = '0;
     drain       = 1'b0;
-    for (int k = int'(MdcUpdBuf) - 1; k >= 0; k--) begin
+    for (int k = int'(MdcUpdNum) - 1; k >= 0; k--) begin
       if (drain_cand[k]) begin
         drain_entry = MdcUpdW'(unsigned'(k));
         drain       = 1'b1;
@@ -186,6 +192,19 @@ module svr_mdc_data
         .addr_i (bank_addr[b]),
         .wdata_i(buf_data_q[drain_entry]),
         .rdata_o(bank_rdata[b])
+    );
+
+    // packed end and chunk count beside every descriptor
+    svr_ram_1p #(
+        .Words(MdcBankWords),
+        .Width($bits(mdc_lay_t))
+    ) u_lay (
+        .clk_i  (clk_i),
+        .req_i  (bank_req[b]),
+        .we_i   (bank_we[b]),
+        .addr_i (bank_addr[b]),
+        .wdata_i(buf_lay_q[drain_entry]),
+        .rdata_o(bank_lay_rdata[b])
     );
   end
 
@@ -226,7 +245,8 @@ module svr_mdc_data
     s4_idx_q <= s3_idx_q;
     m_idx_q  <= s4_idx_q;
     if (s4_read_q) begin
-      m_bank_q <= bank_rdata[s4_bank];
+      m_bank_q     <= bank_rdata[s4_bank];
+      m_bank_lay_q <= bank_lay_rdata[s4_bank];
     end
   end
 
@@ -252,6 +272,7 @@ module svr_mdc_data
     if (m_wr_i) begin
       buf_idx_q[wr_entry]  <= m_idx_q;
       buf_data_q[wr_entry] <= m_wr_desc_i;
+      buf_lay_q[wr_entry]  <= m_wr_lay_i;
     end
   end
 
@@ -262,10 +283,11 @@ module svr_mdc_data
   assign s4_held_o = |s4_hold_q;
   assign m_held_o  = |m_hold_q;
 
+  // Entries reusable now: a held entry is counted by its holder instead
   always_comb begin
     avail_o = '0;
-    for (int unsigned k = 0; k < MdcUpdBuf; k++) begin
-      avail_o = avail_o + (MdcUpdW + 1)'(!buf_valid_q[k] || !buf_dirty_q[k]);
+    for (int unsigned k = 0; k < MdcUpdNum; k++) begin
+      avail_o = avail_o + (MdcUpdW + 1)'(free_mask[k]);
     end
   end
 

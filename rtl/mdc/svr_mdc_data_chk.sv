@@ -9,9 +9,9 @@ module svr_mdc_data_chk
 (
     input logic                              clk_i,
     input logic                              rst_ni,
-    input logic [MdcUpdBuf-1:0]              buf_valid_q,
-    input logic [MdcUpdBuf-1:0][MdcIdxW-1:0] buf_idx_q,
-    input logic [MdcUpdBuf-1:0]              free_mask,
+    input logic [MdcUpdNum-1:0]              buf_valid_q,
+    input logic [MdcUpdNum-1:0][MdcIdxW-1:0] buf_idx_q,
+    input logic [MdcUpdNum-1:0]              free_mask,
     input logic                              m_wr_i,
     input logic                              m_buf_hit,
     input logic                              drain,
@@ -24,8 +24,8 @@ module svr_mdc_data_chk
 
   always_comb begin
     idx_dup = 1'b0;
-    for (int unsigned a = 0; a < MdcUpdBuf; a++) begin
-      for (int unsigned b = a + 1; b < MdcUpdBuf; b++) begin
+    for (int unsigned a = 0; a < MdcUpdNum; a++) begin
+      for (int unsigned b = a + 1; b < MdcUpdNum; b++) begin
         if (buf_valid_q[a] && buf_valid_q[b] && buf_idx_q[a] == buf_idx_q[b]) begin
           idx_dup = 1'b1;
         end

@@ -32,7 +32,9 @@ module svr_mdc_int
     input  logic                csr_mdc_clear_valid_i,
     output logic                csr_mdc_clear_ready_o,
     input  logic [MemLineW-1:0] csr_mdc_clear_line_i,
+    input  svr_mode_e           csr_mdc_clear_mode_i,
     output logic                mdc_csr_clear_done_o,
+    output logic                mdc_csr_clear_fail_o,
 
     // issue and hit stage result
     output logic      int_valid_o,
@@ -120,6 +122,10 @@ module svr_mdc_int
   logic                       clear_q;  // clear request held
   logic                       clear_wait_q;  // accepted, waiting for the modify slot
   logic        [MemLineW-1:0] clear_line_q;
+  logic                       clear_tiered_q;
+  logic                       clear_fail_q;
+  logic        [ TryCntW-1:0] poison_tries_q;  // fetches started for the queue head
+  logic        [ TryCntW-1:0] clear_tries_q;
   walk_state_e                walk_q;
   logic        [ MdcSetW-1:0] walk_set_q;
   logic                       walk_inval_q;
@@ -173,14 +179,17 @@ module svr_mdc_int
       end
       SrcPoison: begin
         int_req_o.kind              = KindPoison;
+        int_req_o.last              = poison_tries_q == TryCntW'(PoisonFetches - 1);
         int_req_o.cop.lop.op        = LopPoison;
         int_req_o.cop.lop.mode      = poison_out.managed ? ModeCip : ModeBypass;
         int_req_o.cop.lop.desc_line = poison_out.line;
       end
       SrcClear: begin
         int_req_o.kind              = KindClear;
+        int_req_o.tiered            = clear_tiered_q;
+        int_req_o.last              = clear_tries_q == TryCntW'(PoisonFetches - 1);
         int_req_o.cop.lop.op        = LopClear;
-        int_req_o.cop.lop.mode      = ModeCip;
+        int_req_o.cop.lop.mode      = clear_tiered_q ? ModeTiered : ModeCip;
         int_req_o.cop.lop.desc_line = clear_line_q;
       end
       SrcWalk: begin
@@ -233,20 +242,29 @@ module svr_mdc_int
   // ==========================================================================
   // Page clear
   // ==========================================================================
+  // A clear that gives up (fetch failed every time, or every way of its set
+  // pinned for an error) ends with done and fail together.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clear_q      <= 1'b0;
-      clear_wait_q <= 1'b0;
-      clear_done_q <= 1'b0;
+      clear_q       <= 1'b0;
+      clear_wait_q  <= 1'b0;
+      clear_done_q  <= 1'b0;
+      clear_fail_q  <= 1'b0;
+      clear_tries_q <= '0;
     end else begin
-      clear_done_q <= clear_applied_i;
+      clear_done_q <= clear_applied_i || (done && src_q == SrcClear && res_q.quit);
+      clear_fail_q <= done && src_q == SrcClear && res_q.quit;
       if (csr_mdc_clear_valid_i && csr_mdc_clear_ready_o) begin
-        clear_q <= 1'b1;
+        clear_q       <= 1'b1;
+        clear_tries_q <= '0;
       end
-      if (done && src_q == SrcClear) begin
+      if (res_q.valid && src_q == SrcClear && res_q.fetch) begin
+        clear_tries_q <= clear_tries_q + 1'b1;
+      end
+      if (done && src_q == SrcClear && !res_q.quit) begin
         clear_wait_q <= 1'b1;
       end
-      if (clear_applied_i) begin
+      if (clear_applied_i || (done && src_q == SrcClear && res_q.quit)) begin
         clear_q      <= 1'b0;
         clear_wait_q <= 1'b0;
       end
@@ -255,12 +273,24 @@ module svr_mdc_int
 
   always_ff @(posedge clk_i) begin
     if (csr_mdc_clear_valid_i && csr_mdc_clear_ready_o) begin
-      clear_line_q <= csr_mdc_clear_line_i;
+      clear_line_q   <= csr_mdc_clear_line_i;
+      clear_tiered_q <= csr_mdc_clear_mode_i == ModeTiered;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poison_tries_q <= '0;
+    end else if (poison_pop) begin
+      poison_tries_q <= '0;
+    end else if (res_q.valid && src_q == SrcPoison && res_q.fetch) begin
+      poison_tries_q <= poison_tries_q + 1'b1;
     end
   end
 
   assign csr_mdc_clear_ready_o = run_i && !clear_q;
   assign mdc_csr_clear_done_o  = clear_done_q;
+  assign mdc_csr_clear_fail_o  = clear_fail_q;
 
   // ==========================================================================
   // Walk

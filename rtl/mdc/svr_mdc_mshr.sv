@@ -54,6 +54,7 @@ module svr_mdc_mshr
     input  logic                                inst_read_i,
     input  logic      [  MshrW-1:0]             inst_mshr_i,
     output svr_desc_t                           inst_desc_o,
+    output mdc_lay_t                            inst_lay_o,
     output logic      [NumMshr-1:0]             inst_wb_o,
     output logic      [NumMshr-1:0][MdcWbW-1:0] inst_wb_idx_o,
 
@@ -325,6 +326,48 @@ module svr_mdc_mshr
 
   assign replay_valid_o = rp_valid_q;
   assign replay_req_o   = rp_req_q;
+
+  // ==========================================================================
+  // Fill layout
+  // ==========================================================================
+  // The class sum of a fill is ready two cycles after its data, well before
+  // its install reaches the modify slot.
+  logic                             lay_a_valid_q;
+  logic     [  MshrW-1:0]           lay_a_idx_q;
+  logic     [        7:0][     6:0] lay_a_group_q;
+  logic     [ChunkCntW-1:0]         lay_a_chunks_q;
+  mdc_lay_t [NumMshr-1:0]           lay_q;
+  mdc_lay_t                         inst_lay_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lay_a_valid_q <= 1'b0;
+    end else begin
+      lay_a_valid_q <= fill_ret;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_ret) begin
+      lay_a_idx_q    <= fill_ret_idx;
+      lay_a_chunks_q <= chunk_count(svr_desc_t'(msch_rd_i.data));
+      for (int unsigned k = 0; k < 8; k++) begin
+        lay_a_group_q[k] <= cls_group_sum(svr_desc_t'(msch_rd_i.data), k);
+      end
+    end
+    if (lay_a_valid_q) begin
+      lay_q[lay_a_idx_q].chunks <= lay_a_chunks_q;
+      lay_q[lay_a_idx_q].sum    <= SumW'(lay_a_group_q[0]) + SumW'(lay_a_group_q[1]) +
+                                   SumW'(lay_a_group_q[2]) + SumW'(lay_a_group_q[3]) +
+                                   SumW'(lay_a_group_q[4]) + SumW'(lay_a_group_q[5]) +
+                                   SumW'(lay_a_group_q[6]) + SumW'(lay_a_group_q[7]);
+    end
+    if (inst_read_i) begin
+      inst_lay_q <= lay_q[inst_mshr_i];
+    end
+  end
+
+  assign inst_lay_o = inst_lay_q;
 
   // ==========================================================================
   // Fill data

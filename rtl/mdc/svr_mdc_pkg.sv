@@ -16,7 +16,8 @@ package svr_mdc_pkg;
   localparam int unsigned MdcBankAddrW = 8;
   localparam int unsigned MdcPlruW = MdcWays - 1;
   localparam int unsigned MdcTagRowW = MdcWays * MdcTagW;
-  localparam int unsigned MdcUpdW = 3;  // update buffer index
+  localparam int unsigned MdcUpdNum = 16;  // update buffer entries
+  localparam int unsigned MdcUpdW = 4;
   localparam int unsigned MdcWbNum = 8;
   localparam int unsigned MdcWbW = 3;
   localparam int unsigned MdcWbUseW = 2;  // installs still to read an entry
@@ -31,6 +32,16 @@ package svr_mdc_pkg;
   localparam int unsigned MdcDataRamW = 5;
   localparam int unsigned DescW = $bits(svr_desc_t);
 
+  // Tiered mode
+  localparam int unsigned MdcEngDepth = 2;  // engine operations queued per engine
+  localparam int unsigned MdcFreeDepth = 4;  // frees waiting for svr_alloc
+  localparam int unsigned MdcFreeCntW = 3;
+  localparam int unsigned SumW = 10;  // sum of 64 classes, reserved classes included
+  localparam int unsigned ChunkCntW = 4;
+  localparam int unsigned SampleW = 15;  // sampling counter, 2^15 at most
+  localparam int unsigned PoisonFetches = 16;  // fetch attempts before a poison is dropped
+  localparam int unsigned TryCntW = 5;
+
   // ==========================================================================
   // Pipeline operations
   // ==========================================================================
@@ -40,7 +51,8 @@ package svr_mdc_pkg;
     KindClear   = 3'd2,
     KindWbErr   = 3'd3,
     KindWalk    = 3'd4,
-    KindInstall = 3'd5
+    KindInstall = 3'd5,
+    KindEng     = 3'd6
   } mdc_kind_e;
 
   // Modification applied in the modify slot
@@ -51,6 +63,12 @@ package svr_mdc_pkg;
     ModInstall = 2'd3
   } mdc_mod_e;
 
+  // Packed end and chunk count of a cached descriptor, kept beside it
+  typedef struct packed {
+    logic [ChunkCntW-1:0] chunks;  // non-null chunk pointers
+    logic [SumW-1:0]      sum;     // sum of the 64 classes
+  } mdc_lay_t;
+
   typedef struct packed {
     mdc_kind_e         kind;
     logic              replay;  // reissued from an MSHR queue
@@ -58,6 +76,12 @@ package svr_mdc_pkg;
     logic              again;   // reported already, issued again
     logic [MshrW-1:0]  mshr;
     logic [MdcWbW-1:0] wb;      // write-back entry of a KindWbErr op
+    logic [EngW-1:0]   eng;     // engine of a KindEng op
+    logic              hold;    // lock: hold from the start
+    logic              force_age;
+    logic              tiered;  // clear: tiered region
+    logic              last;    // poison or clear: give up rather than fetch again
+    logic              block;   // engine op held in its queue until the hit stage passes it
     svr_cop_t          cop;
   } mdc_req_t;
 
@@ -73,6 +97,8 @@ package svr_mdc_pkg;
     logic               inst_wb;      // install data comes from a write-back entry
     logic [MdcWbW-1:0]  inst_wb_idx;
     logic               clear_done;
+    logic               sample;       // tiered host access counted for hotness
+    logic               nack;         // refused in the hit stage
     logic [MdcIdxW-1:0] idx;
   } mdc_act_t;
 
@@ -81,7 +107,34 @@ package svr_mdc_pkg;
     logic valid;
     logic retry;  // resources short, issue again
     logic more;  // walk has ways left in this set
+    logic fetch;  // started a descriptor fetch
+    logic quit;  // poison dropped or clear failed
     logic [MdcWays-1:0] left;  // ways the walk still owes this set
   } mdc_ires_t;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  // Each helper reads its own fields of the descriptor
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [ChunkCntW-1:0] chunk_count(input svr_desc_t d);
+    logic [ChunkCntW-1:0] n;
+    n = '0;
+    for (int unsigned k = 0; k < ChunksPerPg; k++) begin
+      n = n + ChunkCntW'(d.chunk[k] != '0);
+    end
+    return n;
+  endfunction
+
+  // sum of classes 8g to 8g+7
+  function automatic logic [6:0] cls_group_sum(input svr_desc_t d, input int unsigned g);
+    logic [6:0] s;
+    s = '0;
+    for (int unsigned i = 0; i < 8; i++) begin
+      s = s + 7'(d.cls[g*8+i]);
+    end
+    return s;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

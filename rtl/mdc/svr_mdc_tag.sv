@@ -22,6 +22,7 @@ module svr_mdc_tag
     output logic [MdcWays-1:0]              s2_pend_o,
     output logic [MdcWays-1:0]              s2_dirty_o,
     output logic [MdcWays-1:0]              s2_pin_o,
+    input  logic [MdcWays-1:0]              s2_lock_pin_i,
     output logic                            victim_ok_o,
     output logic [MdcWayW-1:0]              victim_way_o,
 
@@ -203,9 +204,10 @@ module svr_mdc_tag
   // ==========================================================================
   // Victim choice
   // ==========================================================================
-  // Pending and pinned ways are never chosen. A free way wins, otherwise the
-  // tree is followed and turned aside where a subtree has no eligible way.
-  assign eligible = ~(s2_pend_o | s2_pin_o);
+  // Pending, pinned and locked ways are never chosen. A free way wins,
+  // otherwise the tree is followed and turned aside where a subtree has no
+  // eligible way.
+  assign eligible = ~(s2_pend_o | s2_pin_o | s2_lock_pin_i);
   assign free_way = eligible & ~s2_valid_o;
 
   always_comb begin

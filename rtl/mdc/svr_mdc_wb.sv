@@ -25,11 +25,13 @@ module svr_mdc_wb
     input logic                   data_we_i,
     input logic      [MdcWbW-1:0] data_idx_i,
     input svr_desc_t              data_i,
+    input mdc_lay_t               data_lay_i,
 
     // install read, the stage before the modify slot
     input  logic                   inst_read_i,
     input  logic      [MdcWbW-1:0] inst_idx_i,
     output svr_desc_t              inst_desc_o,
+    output mdc_lay_t               inst_lay_o,
 
     // write-back errors for the hit stage
     output logic                err_valid_o,
@@ -74,6 +76,11 @@ module svr_mdc_wb
   logic       [MdcWbNum-1:0][MdcWbUseW-1:0] inst_cnt_q;  // installs still to read it
   logic       [MdcWbNum-1:0][ MemLineW-1:0] line_q;
   logic       [MdcWbNum-1:0][ MdcWbNum-1:0] older_q;  // unsent older copies of the line
+
+  mdc_lay_t   [MdcWbNum-1:0]                lay_q;
+  mdc_lay_t                                 inst_lay_q;
+  logic       [  MdcWbW-1:0]                err_ptr_q;
+  logic       [MdcWbNum-1:0]                err_upper;
 
   logic                                     last_valid_q;
   logic       [  MdcWbW-1:0]                last_idx_q;
@@ -142,12 +149,30 @@ module svr_mdc_wb
   // ==========================================================================
   // Errors and walk tracking
   // ==========================================================================
+  // Errored entries are offered round robin, so an entry whose set is
+  // fully pinned and keeps being retried cannot hold back the others.
   always_comb begin
     err_idx_o = '0;
+    for (int unsigned k = 0; k < MdcWbNum; k++) begin
+      err_upper[k] = err_q[k] && MdcWbW'(k) >= err_ptr_q;
+    end
     for (int k = int'(MdcWbNum) - 1; k >= 0; k--) begin
       if (err_q[k]) begin
         err_idx_o = MdcWbW'(unsigned'(k));
       end
+    end
+    for (int k = int'(MdcWbNum) - 1; k >= 0; k--) begin
+      if (err_upper[k]) begin
+        err_idx_o = MdcWbW'(unsigned'(k));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_ptr_q <= '0;
+    end else if (err_seen_i) begin
+      err_ptr_q <= err_seen_idx_i + 1'b1;
     end
   end
 
@@ -272,6 +297,17 @@ module svr_mdc_wb
   );
 
   assign inst_desc_o = ram_rdata;
+
+  always_ff @(posedge clk_i) begin
+    if (data_we_i) begin
+      lay_q[data_idx_i] <= data_lay_i;
+    end
+    if (inst_read_i) begin
+      inst_lay_q <= lay_q[inst_idx_i];
+    end
+  end
+
+  assign inst_lay_o = inst_lay_q;
 
   // ==========================================================================
   // Request port
