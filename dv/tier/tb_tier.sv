@@ -1,0 +1,781 @@
+// ============================================================================
+// tb_tier.sv : svr_tier unit testbench
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_tier;
+  import svr_pkg::*;
+  import svr_tier_pkg::*;
+
+  // ==========================================================================
+  // Clock, reset, ports
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n;
+  always #5 clk = ~clk;
+
+  svr_region_t    [NumRegion-1:0]                 csr_region;
+  svr_pool_cfg_t                                  csr_pool;
+  svr_part_pool_t [  NumPart-1:0]                 csr_part;
+  logic           [  NumPart-1:0][FrameCntW-1:0]  used_frames;
+  logic           [  NumPart-1:0]                 tier_freed;
+  logic           [  NumPart-1:0]                 frame_valid;
+  logic                                           append_valid;
+  svr_pgref_t                                     append;
+  logic           [  NumPart-1:0]                 append_ok;
+  logic                                           promote_valid;
+  svr_pgref_t                                     promote;
+  logic           [  NumPart-1:0]                 force_pulse;
+  logic           [  NumPart-1:0]                 lapfail;
+  logic                                           mdc_valid;
+  logic                                           mdc_ready;
+  svr_eop_t                                       mdc_op;
+  svr_desc_t                                      mdc_stage;
+  logic                                           rsp_valid;
+  svr_ersp_t                                      rsp;
+  logic                                           alloc_req_valid;
+  logic                                           alloc_req_ready;
+  svr_areq_t                                      alloc_req;
+  logic                                           alloc_rsp_valid;
+  svr_arsp_t                                      alloc_rsp;
+  logic                                           free_valid;
+  logic                                           free_ready;
+  svr_free_t                                      free;
+  logic                                           fence_req;
+  logic                                           fence_done;
+  logic           [  NumPart-1:0]                 bg_ok;
+  logic                                           qos_start_valid;
+  logic           [    PartW-1:0]                 qos_start_part;
+  logic                                           msch_valid;
+  logic                                           msch_ready;
+  svr_dreq_t                                      msch_req;
+  svr_wdata_t                                     msch_wdata;
+  logic                                           rd_valid;
+  svr_drd_t                                       rd;
+  logic                                           wr_valid;
+  svr_dwr_t                                       wr;
+  logic                                           err_valid;
+  svr_err_t                                       err;
+  logic           [NumRegion-1:0]                 busy;
+
+  svr_tier dut (
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .csr_tier_region_i      (csr_region),
+      .csr_tier_pool_i        (csr_pool),
+      .csr_tier_part_i        (csr_part),
+      .alloc_used_frames_i    (used_frames),
+      .alloc_tier_freed_i     (tier_freed),
+      .alloc_mdc_frame_valid_i(frame_valid),
+      .mdc_tier_append_valid_i(append_valid),
+      .mdc_tier_append_i      (append),
+      .tier_mdc_append_ok_o   (append_ok),
+      .mdc_tier_promote_valid_i(promote_valid),
+      .mdc_tier_promote_i     (promote),
+      .mdc_tier_force_i       (force_pulse),
+      .tier_mdc_lapfail_o     (lapfail),
+      .tier_mdc_valid_o       (mdc_valid),
+      .tier_mdc_ready_i       (mdc_ready),
+      .tier_mdc_op_o          (mdc_op),
+      .tier_mdc_stage_o       (mdc_stage),
+      .mdc_eng_rsp_valid_i    (rsp_valid),
+      .mdc_eng_rsp_i          (rsp),
+      .ldec_eng_rd_valid_i    (1'b0),
+      .ldec_eng_rd_i          ('0),
+      .ldec_eng_mark_valid_i  (1'b0),
+      .ldec_eng_mark_i        ('0),
+      .tier_alloc_req_valid_o (alloc_req_valid),
+      .tier_alloc_req_ready_i (alloc_req_ready),
+      .tier_alloc_req_o       (alloc_req),
+      .alloc_tier_rsp_valid_i (alloc_rsp_valid),
+      .alloc_tier_rsp_i       (alloc_rsp),
+      .tier_alloc_free_valid_o(free_valid),
+      .tier_alloc_free_ready_i(free_ready),
+      .tier_alloc_free_o      (free),
+      .tier_hif_fence_req_o   (fence_req),
+      .hif_tier_fence_done_i  (fence_done),
+      .qos_tier_bg_ok_i       (bg_ok),
+      .tier_qos_start_valid_o (qos_start_valid),
+      .tier_qos_start_part_o  (qos_start_part),
+      .tier_msch_valid_o      (msch_valid),
+      .tier_msch_ready_i      (msch_ready),
+      .tier_msch_req_o        (msch_req),
+      .tier_msch_wdata_o      (msch_wdata),
+      .msch_rd_valid_i        (rd_valid),
+      .msch_rd_i              (rd),
+      .msch_wr_valid_i        (wr_valid),
+      .msch_wr_i              (wr),
+      .tier_csr_err_valid_o   (err_valid),
+      .tier_csr_err_o         (err),
+      .tier_csr_busy_o        (busy)
+  );
+
+  // ==========================================================================
+  // Test control
+  // ==========================================================================
+  string test_name;
+  longint unsigned cycle = 0;
+  longint unsigned watchdog = 400000;
+  int unsigned seed = 1;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog) fail($sformatf("watchdog at cycle %0d", cycle));
+  end
+
+  task automatic fail(input string msg);
+    $display("TEST FAILED: %s: %s (cycle %0d)", test_name, msg, cycle);
+    $finish;
+  endtask
+
+  task automatic step(input int n = 1);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
+
+  function automatic int unsigned rnd(input int unsigned lo, input int unsigned hi);
+    return lo + ($urandom % (hi - lo + 1));
+  endfunction
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+  function automatic logic [MemFrameW-1:0] desc_base(input int r);
+    return MemFrameW'('h1000 * (r + 1));
+  endfunction
+
+  function automatic logic [MemFrameW-1:0] ring_base(input int p);
+    return MemFrameW'('h20000 + 'h100 * p);
+  endfunction
+
+  task automatic set_ring(input int p, input int size);
+    csr_part[p].ring_size = MemFrameW'(size);
+  endtask
+
+  task automatic set_marks(input int p, input int high, input int low);
+    csr_part[p].frame_high = MemFrameW'(high);
+    csr_part[p].frame_low  = MemFrameW'(low);
+  endtask
+
+  initial begin
+    csr_pool = '0;
+    for (int r = 0; r < NumRegion; r++) begin
+      csr_region[r]           = '0;
+      csr_region[r].en        = r < 4;
+      csr_region[r].mode      = r < 4 ? ModeTiered : ModeBypass;
+      csr_region[r].base      = HostPageW'(r * 'h100000);
+      csr_region[r].limit     = HostPageW'(r * 'h100000 + 'hfffff);
+      csr_region[r].desc_base = desc_base(r);
+    end
+    for (int p = 0; p < NumPart; p++) begin
+      csr_part[p]            = '0;
+      csr_part[p].frame_quota = 24'd4096;
+      csr_part[p].ring_base  = ring_base(p);
+      csr_part[p].ring_size  = 24'd1024;
+      csr_part[p].frame_high = 24'hffffff;
+      csr_part[p].frame_low  = 24'd0;
+    end
+  end
+
+  // ==========================================================================
+  // Descriptor model (the LopAge side of svr_mdc and the engine ops)
+  // ==========================================================================
+  typedef enum int {
+    AgeModel,
+    AgeKeep,
+    AgeStale
+  } age_mode_e;
+
+  age_mode_e age_mode = AgeModel;
+  svr_desc_t desc_m[longint];
+  bit locked_m[longint];
+  longint fail_commit_key = -1;
+  int unsigned mdc_ready_pct = 70;
+
+  int used[NumPart];
+  int frames_left[NumPart];
+  int chunk_budget = 1 << 20;
+
+  function automatic longint key(input logic [RegionW-1:0] r, input logic [PageIdxW-1:0] pg);
+    return (longint'(r) << PageIdxW) | longint'(pg);
+  endfunction
+
+  function automatic svr_desc_t get_desc(input longint k);
+    return desc_m.exists(k) ? desc_m[k] : '0;
+  endfunction
+
+  function automatic bit all_zero(input svr_desc_t d);
+    return d.cls == '0;
+  endfunction
+
+  function automatic bit has_storage(input svr_desc_t d);
+    return d.chunk != '0;
+  endfunction
+
+  // ==========================================================================
+  // Append path of svr_mdc: one append a cycle, only when the ring is ok
+  // ==========================================================================
+  svr_pgref_t app_q[$];
+
+  initial begin
+    append_valid = 1'b0;
+    append = '0;
+    forever begin
+      @(posedge clk);
+      #1;
+      append_valid = 1'b0;
+      if (rst_n && app_q.size() != 0 && append_ok[app_q[0].part]) begin
+        append_valid = 1'b1;
+        append = app_q.pop_front();
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Frame accounting of svr_alloc
+  // ==========================================================================
+  int freed_q[$];
+  logic [NumPart-1:0] frame_valid_tb;
+
+  always_comb begin
+    for (int p = 0; p < NumPart; p++) used_frames[p] = FrameCntW'(used[p] < 0 ? 0 : used[p]);
+  end
+  assign frame_valid = frame_valid_tb;
+
+  function automatic void free_frame(input int p);
+    used[p]--;
+    if (used[p] < 0) begin
+      $display("TEST FAILED: %s: frame use of partition %0d below zero", test_name, p);
+      $finish;
+    end
+    freed_q.push_back(p);
+  endfunction
+
+  initial begin
+    tier_freed = '0;
+    forever begin
+      @(posedge clk);
+      #1;
+      tier_freed = '0;
+      if (freed_q.size() != 0 && $urandom % 2 == 0) tier_freed[freed_q.pop_front()] = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Reference rings
+  // ==========================================================================
+  typedef struct {
+    longint unsigned seq;
+    int unsigned     pos;
+    svr_pgref_t      pg;
+    bit              lost;
+  } ref_ent_t;
+
+  ref_ent_t ring_ref[NumPart][$];
+  longint unsigned app_seq[NumPart];
+  int unsigned ring_max[NumPart];
+  int unsigned ages[NumPart];
+  int unsigned forced_ages[NumPart];
+  int unsigned lost_entries = 0;
+
+  function automatic void ref_append(input svr_pgref_t pg);
+    ref_ent_t e;
+    int unsigned size;
+    size = int'(csr_part[pg.part].ring_size);
+    e.seq = app_seq[pg.part];
+    e.pos = int'(app_seq[pg.part] % longint'(size));
+    e.pg = pg;
+    e.lost = 1'b0;
+    app_seq[pg.part]++;
+    ring_ref[pg.part].push_back(e);
+    if (ring_ref[pg.part].size() > ring_max[pg.part]) ring_max[pg.part] = ring_ref[pg.part].size();
+    if (ring_ref[pg.part].size() > size) begin
+      $display("TEST FAILED: %s: ring %0d over its size", test_name, pg.part);
+      $finish;
+    end
+  endfunction
+
+  function automatic int ref_live(input int p);
+    int n = 0;
+    foreach (ring_ref[p][i]) if (!ring_ref[p][i].lost) n++;
+    return n;
+  endfunction
+
+  // Entries of a failed ring line are lost to the sweep
+  function automatic void ref_lose(input int p, input logic [MemAddrW-1:0] addr,
+                                   input logic [MemStrbW-1:0] strb);
+    longint unsigned line;
+    line = (addr - {ring_base(p), 12'd0}) >> 6;
+    foreach (ring_ref[p][i]) begin
+      if (!ring_ref[p][i].lost && ring_ref[p][i].pos / 16 == line &&
+          strb[4*(ring_ref[p][i].pos%16)]) begin
+        ring_ref[p][i].lost = 1'b1;
+        lost_entries++;
+      end
+    end
+  endfunction
+
+  function automatic void ref_pop(input svr_eop_t op);
+    ref_ent_t e;
+    int p = int'(op.part);
+    while (ring_ref[p].size() != 0 && ring_ref[p][0].lost) void'(ring_ref[p].pop_front());
+    if (ring_ref[p].size() == 0) begin
+      $display("TEST FAILED: %s: look-up of ring %0d page %0d with the reference ring empty",
+               test_name, p, op.page);
+      $finish;
+    end
+    e = ring_ref[p].pop_front();
+    if (e.pg.region != op.region || e.pg.page != op.page) begin
+      $display("TEST FAILED: %s: ring %0d popped region %0d page %0d, expected region %0d page %0d",
+               test_name, p, op.region, op.page, e.pg.region, e.pg.page);
+      $finish;
+    end
+    if (op.desc_line != {desc_base(op.region), 6'd0} + MemLineW'(op.page)) begin
+      $display("TEST FAILED: %s: look-up descriptor line wrong", test_name);
+      $finish;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Watermark reference: the sweep of p runs only while needed
+  // ==========================================================================
+  bit need_ref[NumPart];
+  longint unsigned need_seen[NumPart];
+  bit forced_seen[NumPart];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NumPart; p++) begin
+      if (used[p] > int'(csr_part[p].frame_high)) need_ref[p] = 1'b1;
+      else if (used[p] <= int'(csr_part[p].frame_low)) need_ref[p] = 1'b0;
+      if (need_ref[p]) need_seen[p] = cycle;
+    end
+  end
+
+  // ==========================================================================
+  // svr_mdc engine port
+  // ==========================================================================
+  typedef struct {
+    longint unsigned due;
+    svr_ersp_t       r;
+  } rsp_item_t;
+
+  rsp_item_t rsp_q[$];
+  svr_eop_t ops_seen[$];
+
+  function automatic svr_ersp_t handle_op(input svr_eop_t op, input svr_desc_t stage);
+    svr_ersp_t r;
+    longint k;
+    svr_desc_t d;
+    k = key(op.region, op.page);
+    d = get_desc(k);
+    r = '0;
+    r.op = op.op;
+    r.eng = op.eng;
+    r.desc = d;
+    unique case (op.op)
+      LopAge: begin
+        if (age_mode == AgeStale) begin
+          r.status = EngStale;
+        end else if (age_mode == AgeKeep) begin
+          r.status = EngKeep;
+        end else if (!(d.tier && d.part == op.part && d.ring)) begin
+          if (d.ring && !(d.tier && d.part == op.part)) d.ring = 1'b0;
+          r.status = EngStale;
+        end else if (locked_m.exists(k) && locked_m[k]) begin
+          r.status = EngKeep;
+        end else if (all_zero(d)) begin
+          free_frame(int'(op.part));
+          d = '0;
+          r.status = EngFreed;
+        end else if (d.hotness == 0 || op.force_age) begin
+          r.status = EngDemote;
+        end else begin
+          d.hotness--;
+          r.status = EngKeep;
+        end
+        desc_m[k] = d;
+      end
+      LopLock: begin
+        if (locked_m.exists(k) && locked_m[k]) r.status = EngBusy;
+        else if (d.poison) r.status = EngPoison;
+        else begin
+          locked_m[k] = 1'b1;
+          r.status = EngOk;
+        end
+      end
+      LopCommit: begin
+        if (k == fail_commit_key) begin
+          r.status = EngPoison;
+        end else if (stage.tier && !stage.ring && !append_ok[stage.part]) begin
+          r.status = EngBusy;
+        end else begin
+          d = stage;
+          if (d.tier && !d.ring) begin
+            d.ring = 1'b1;
+            app_q.push_back('{part: d.part, region: op.region, page: op.page});
+          end
+          desc_m[k] = d;
+          locked_m[k] = 1'b0;
+          r.status = EngOk;
+        end
+      end
+      LopAbort: begin
+        locked_m[k] = 1'b0;
+        r.status = EngOk;
+      end
+      default: begin
+        $display("TEST FAILED: %s: unexpected engine op %0d", test_name, op.op);
+        $finish;
+      end
+    endcase
+    return r;
+  endfunction
+
+  initial begin
+    mdc_ready = 1'b0;
+    rsp_valid = 1'b0;
+    rsp = '0;
+    forever begin
+      @(posedge clk);
+      // sampled before the edge's updates
+      if (rst_n && mdc_valid && mdc_ready) begin
+        rsp_item_t it;
+        longint unsigned last;
+        if (mdc_op.op == LopAge) begin
+          ref_pop(mdc_op);
+          ages[mdc_op.part]++;
+          if (mdc_op.force_age) forced_ages[mdc_op.part]++;
+          if (!forced_seen[mdc_op.part] && cycle - need_seen[mdc_op.part] > 16) begin
+            $display("TEST FAILED: %s: sweep of partition %0d ran below its watermark",
+                     test_name, mdc_op.part);
+            $finish;
+          end
+          if (!busy[mdc_op.region]) begin
+            $display("TEST FAILED: %s: region %0d not busy under a look-up", test_name,
+                     mdc_op.region);
+            $finish;
+          end
+        end
+        ops_seen.push_back(mdc_op);
+        it.r = handle_op(mdc_op, mdc_stage);
+        last = rsp_q.size() != 0 ? rsp_q[$].due : 0;
+        it.due = cycle + rnd(1, 6);
+        if (it.due <= last) it.due = last + 1;
+        rsp_q.push_back(it);
+      end
+      #1;
+      rsp_valid = 1'b0;
+      if (rsp_q.size() != 0 && rsp_q[0].due <= cycle) begin
+        rsp_valid = 1'b1;
+        rsp = rsp_q.pop_front().r;
+      end
+      mdc_ready = rst_n && ($urandom % 100 < mdc_ready_pct);
+    end
+  end
+
+  // ==========================================================================
+  // svr_alloc engine port and the read fence
+  // ==========================================================================
+  initial begin
+    alloc_req_ready = 1'b0;
+    alloc_rsp_valid = 1'b0;
+    alloc_rsp = '0;
+    free_ready = 1'b0;
+    fence_done = 1'b0;
+    forever begin
+      logic take_req;
+      logic take_free;
+      logic take_fence;
+      svr_areq_t req_s;
+      svr_free_t free_s;
+      @(posedge clk);
+      take_req = rst_n && alloc_req_valid && alloc_req_ready;
+      req_s = alloc_req;
+      take_free = rst_n && free_valid && free_ready;
+      free_s = free;
+      take_fence = rst_n && fence_req;
+      #1;
+      alloc_rsp_valid = 1'b0;
+      if (take_req) begin
+        alloc_rsp_valid = 1'b1;
+        alloc_rsp = '0;
+        if (req_s.chunk) begin
+          if (chunk_budget > 0) begin
+            chunk_budget--;
+            alloc_rsp = '{ok: 1'b1, ptr: ChunkPtrW'(rnd(1, 1 << 20))};
+          end
+        end else if (frames_left[req_s.part] > 0) begin
+          frames_left[req_s.part]--;
+          used[req_s.part]++;
+          alloc_rsp = '{ok: 1'b1, ptr: ChunkPtrW'(rnd(1, 1 << 20) << 3)};
+        end
+      end
+      if (take_free) begin
+        for (int k = 0; k < ChunksPerPg; k++) begin
+          if (free_s.mask[k]) begin
+            if (free_s.chunk) chunk_budget++;
+            else free_frame(int'(free_s.part));
+          end
+        end
+      end
+      fence_done = take_fence;
+      alloc_req_ready = rst_n;
+      free_ready = rst_n && ($urandom % 4 != 0);
+    end
+  end
+
+  // ==========================================================================
+  // DRAM on client lane 3
+  // ==========================================================================
+  typedef struct {
+    longint unsigned due;
+    logic            read;
+    svr_tag_t        tag;
+    logic [CtxW-1:0] ctx;
+    svr_resp_e       resp;
+    logic [MemDataW-1:0] data;
+  } dram_item_t;
+
+  logic [MemDataW-1:0] mem[longint];
+  dram_item_t dram_rd_q[$];
+  dram_item_t dram_wr_q[$];
+  int unsigned lane_ready_pct = 80;
+  int unsigned dram_lat_min = 8;
+  int unsigned dram_lat_max = 40;
+  int unsigned ring_fills = 0;
+  int unsigned ring_spills = 0;
+  int unsigned tier_writes = 0;
+  int fail_fill_at = -1;
+  int fail_spill_at = -1;
+
+  typedef struct {
+    logic     spill;
+    int       part;
+    logic [MemAddrW-1:0] addr;
+  } ring_err_t;
+
+  ring_err_t ring_errs[$];
+  svr_err_t errs_seen[$];
+
+  initial begin
+    msch_ready = 1'b0;
+    rd_valid = 1'b0;
+    wr_valid = 1'b0;
+    rd = '0;
+    wr = '0;
+    forever begin
+      @(posedge clk);
+      if (rst_n && err_valid) errs_seen.push_back(err);
+      if (rst_n && msch_valid && msch_ready) begin
+        dram_item_t it;
+        longint line;
+        int p;
+        line = longint'(msch_req.addr >> 6);
+        it.read = !msch_req.write;
+        it.tag = msch_req.tag;
+        it.ctx = msch_req.ctx;
+        it.resp = RespOkay;
+        it.data = '0;
+        p = int'(msch_req.part);
+        if (msch_req.tag.src == SrcRing) begin
+          if (msch_req.addr < {ring_base(p), 12'd0} ||
+              msch_req.addr >= {ring_base(p), 12'd0} + 4 * longint'(csr_part[p].ring_size) ||
+              msch_req.prio != PrioBg || msch_req.addr[5:0] != 0) begin
+            $display("TEST FAILED: %s: ring access outside ring %0d: %h", test_name, p,
+                     msch_req.addr);
+            $finish;
+          end
+          if (msch_req.write) begin
+            if (int'(ring_spills) == fail_spill_at) begin
+              it.resp = RespSlverr;
+              ref_lose(p, msch_req.addr, msch_wdata.strb);
+              ring_errs.push_back('{spill: 1'b1, part: p, addr: msch_req.addr});
+            end
+            ring_spills++;
+          end else begin
+            if (int'(ring_fills) == fail_fill_at) begin
+              it.resp = RespSlverr;
+              ref_lose(p, msch_req.addr, '1);
+              ring_errs.push_back('{spill: 1'b0, part: p, addr: msch_req.addr});
+            end
+            ring_fills++;
+          end
+        end else if (msch_req.tag.src == SrcTier && msch_req.write) begin
+          tier_writes++;
+        end else begin
+          $display("TEST FAILED: %s: lane request with source %0d", test_name, msch_req.tag.src);
+          $finish;
+        end
+        if (msch_req.write) begin
+          logic [MemDataW-1:0] d;
+          d = mem.exists(line) ? mem[line] : {16{32'hdead_0000}};
+          if (it.resp == RespOkay) begin
+            for (int b = 0; b < MemStrbW; b++) if (msch_wdata.strb[b]) d[8*b+:8] = msch_wdata.data[8*b+:8];
+            mem[line] = d;
+          end
+        end else begin
+          it.data = mem.exists(line) ? mem[line] : {16{32'hdead_0000}};
+        end
+        it.due = cycle + rnd(dram_lat_min, dram_lat_max);
+        if (it.read) begin
+          if (dram_rd_q.size() != 0 && it.due <= dram_rd_q[$].due) it.due = dram_rd_q[$].due + 1;
+          dram_rd_q.push_back(it);
+        end else begin
+          if (dram_wr_q.size() != 0 && it.due <= dram_wr_q[$].due) it.due = dram_wr_q[$].due + 1;
+          dram_wr_q.push_back(it);
+        end
+      end
+      #1;
+      rd_valid = 1'b0;
+      wr_valid = 1'b0;
+      if (dram_rd_q.size() != 0 && dram_rd_q[0].due <= cycle) begin
+        rd_valid = 1'b1;
+        rd = '{tag: dram_rd_q[0].tag, ctx: dram_rd_q[0].ctx, resp: dram_rd_q[0].resp,
+               data: dram_rd_q[0].data};
+        void'(dram_rd_q.pop_front());
+      end
+      if (dram_wr_q.size() != 0 && dram_wr_q[0].due <= cycle) begin
+        wr_valid = 1'b1;
+        wr = '{tag: dram_wr_q[0].tag, ctx: dram_wr_q[0].ctx, resp: dram_wr_q[0].resp};
+        void'(dram_wr_q.pop_front());
+      end
+      msch_ready = rst_n && ($urandom % 100 < lane_ready_pct);
+    end
+  end
+
+  // ==========================================================================
+  // Ring appends seen at the ring: svr_mdc and the sweep's own
+  // ==========================================================================
+  svr_mvcmd_t cmds_seen[$];
+  svr_mvdone_t dones_seen[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (append_valid) ref_append(append);
+      if (dut.u_ring.sweep_append_valid_i && dut.u_ring.sweep_append_ready_o)
+        ref_append(dut.u_ring.sweep_append_i);
+      if (dut.cmd_valid_q && dut.cmd_ready) cmds_seen.push_back(dut.cmd_q);
+      if (dut.done_valid) dones_seen.push_back(dut.done);
+    end
+  end
+
+  // ==========================================================================
+  // Stimulus helpers
+  // ==========================================================================
+  // An uncompressed page of partition p that holds a frame and sits in its
+  // ring; kind 0 all zero, 1 compressible, 2 incompressible
+  task automatic add_page(input int p, input int r, input int pg, input int hot, input int kind);
+    svr_desc_t d;
+    d = '0;
+    d.tier = 1'b1;
+    d.part = PartW'(p);
+    d.ring = 1'b1;
+    d.hotness = 4'(hot);
+    d.chunk[0] = ChunkPtrW'((pg + 1) << 3);
+    for (int i = 0; i < PageLines; i++) d.cls[i] = (kind == 0) ? 4'd0 : (kind == 1) ? 4'd1 : 4'd8;
+    desc_m[key(RegionW'(r), PageIdxW'(pg))] = d;
+    used[p]++;
+    app_q.push_back('{part: PartW'(p), region: RegionW'(r), page: PageIdxW'(pg)});
+  endtask
+
+  // A compressed page with storage, a promotion candidate
+  task automatic add_packed(input int p, input int r, input int pg);
+    svr_desc_t d;
+    d = '0;
+    d.part = PartW'(p);
+    d.hotness = 4'd15;
+    d.chunk[0] = ChunkPtrW'(pg + 7);
+    for (int i = 0; i < PageLines; i++) d.cls[i] = 4'd1;
+    desc_m[key(RegionW'(r), PageIdxW'(pg))] = d;
+  endtask
+
+  task automatic pulse_promote(input int p, input int r, input int pg);
+    promote_valid = 1'b1;
+    promote = '{part: PartW'(p), region: RegionW'(r), page: PageIdxW'(pg)};
+    step();
+    promote_valid = 1'b0;
+  endtask
+
+  task automatic pulse_force(input int p);
+    forced_seen[p] = 1'b1;
+    force_pulse[p] = 1'b1;
+    step();
+    force_pulse[p] = 1'b0;
+  endtask
+
+  task automatic wait_apps();
+    int n = 0;
+    while (app_q.size() != 0) begin
+      step();
+      if (++n > 20000) fail("appends never taken");
+    end
+  endtask
+
+  // Pop every ring to the end and compare with the reference
+  task automatic drain();
+    int n;
+    age_mode = AgeStale;
+    for (int p = 0; p < NumPart; p++) begin
+      forced_seen[p] = 1'b1;
+      set_marks(p, 0, 0);
+      if (used[p] <= 0) used[p] = 1;
+    end
+    wait_apps();
+    n = 0;
+    forever begin
+      bit empty = 1'b1;
+      for (int p = 0; p < NumPart; p++) if (ref_live(p) != 0 || dut.u_ring.count_o[p] != '0) empty = 1'b0;
+      if (empty && app_q.size() == 0 && dut.u_sweep.state_q == SweepIdle && !dut.run_valid_q &&
+          !dut.cmd_valid_q)
+        break;
+      step();
+      if (++n > 100000) begin
+        for (int p = 0; p < NumPart; p++)
+          if (ref_live(p) != 0 || dut.u_ring.count_o[p] != '0)
+            $display("ring %0d: reference %0d, design %0d", p, ref_live(p), dut.u_ring.count_o[p]);
+        fail("rings did not drain");
+      end
+    end
+    step(200);
+    for (int p = 0; p < NumPart; p++) begin
+      if (ref_live(p) != 0 || dut.u_ring.count_o[p] != '0) fail($sformatf("ring %0d not empty", p));
+    end
+  endtask
+
+  // ==========================================================================
+  // Reset and test dispatch
+  // ==========================================================================
+  `include "tb_tier_tests.svh"
+
+  initial begin
+    promote_valid = 1'b0;
+    promote = '0;
+    force_pulse = '0;
+    bg_ok = '1;
+    frame_valid_tb = '0;
+    for (int p = 0; p < NumPart; p++) begin
+      used[p] = 0;
+      frames_left[p] = 0;
+      app_seq[p] = 0;
+      ring_max[p] = 0;
+      ages[p] = 0;
+      forced_ages[p] = 0;
+      need_seen[p] = 0;
+      need_ref[p] = 1'b0;
+      forced_seen[p] = 1'b0;
+    end
+    if (!$value$plusargs("test=%s", test_name)) test_name = "tier_ring_basic";
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    rst_n = 1'b1;
+    #2 rst_n = 1'b0;
+    step(5);
+    rst_n = 1'b1;
+    step(2);
+    run_test(test_name);
+    $display("TEST PASSED: %s", test_name);
+    $finish;
+  end
+
+endmodule

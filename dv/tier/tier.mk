@@ -1,0 +1,21 @@
+# ============================================================================
+# tier.mk : svr_tier unit tests
+# ============================================================================
+
+TIER_TESTS := tier_ring_basic tier_ring_onchip tier_ring_wrap tier_sweep_watermark \
+              tier_age_demote tier_stale tier_zero_free tier_force_lap tier_promo_dup \
+              tier_ring_err tier_random
+TIER_SRC   := $(shell cat rtl/svr_common.f rtl/svr_tier.f) $(shell cat rtl/svr_common_chk.f) \
+              $(shell cat rtl/svr_tier_chk.f) dv/tier/tb_tier_copy.sv dv/tier/tb_tier.sv
+TIER_BIN   := $(BUILD)/tier/tb_tier
+
+TESTS += $(TIER_TESTS)
+
+$(TIER_BIN): $(TIER_SRC) dv/tier/tb_tier_tests.svh
+	@mkdir -p $(BUILD)/tier
+	@$(VERILATOR) $(VL_SIM_FLAGS) -Idv/tier --top-module tb_tier --Mdir $(BUILD)/tier -o tb_tier \
+	    $(TIER_SRC) > $(BUILD)/tier/build.log 2>&1 \
+	    || { tail -40 $(BUILD)/tier/build.log; echo "TEST FAILED: tier: build"; exit 1; }
+
+$(addprefix test-,$(TIER_TESTS)): test-%: $(TIER_BIN)
+	$(TIER_BIN) $(VL_RUN_ARGS) +test=$*

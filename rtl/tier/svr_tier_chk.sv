@@ -1,0 +1,101 @@
+// ============================================================================
+// svr_tier_chk.sv : assertions for svr_tier
+// ============================================================================
+
+/* verilator lint_off SYNCASYNCNET */  // assertions sample the reset
+module svr_tier_chk
+  import svr_pkg::*;
+  import svr_tier_pkg::*;
+(
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     mdc_tier_append_valid_i,
+    input svr_pgref_t               mdc_tier_append_i,
+    input logic       [NumPart-1:0] tier_mdc_append_ok_o,
+    input logic       [NumPart-1:0] tier_mdc_lapfail_o,
+    input logic       [NumPart-1:0] alloc_mdc_frame_valid_i,
+    input logic                     tier_mdc_valid_o,
+    input logic                     tier_mdc_ready_i,
+    input svr_eop_t                 tier_mdc_op_o,
+    input logic                     tier_msch_valid_o,
+    input logic                     tier_msch_ready_i,
+    input svr_dreq_t                tier_msch_req_o,
+    input svr_wdata_t               tier_msch_wdata_o,
+    input logic                     tier_csr_err_valid_o,
+    input logic                     cmd_valid_q,
+    input logic                     cmd_ready,
+    input svr_mvcmd_t               cmd_q,
+    input logic                     done_valid,
+    input logic                     run_valid_q,
+    input logic                     age_valid,
+    input logic                     age_ready,
+    input svr_eop_t                 age_op,
+    input logic                     ring_valid,
+    input svr_dreq_t                ring_req
+);
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+  a_mdc_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tier_mdc_valid_o && !tier_mdc_ready_i |=> tier_mdc_valid_o && $stable(tier_mdc_op_o))
+  else $fatal(1, "%m: a_mdc_hold");
+
+  a_msch_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tier_msch_valid_o && !tier_msch_ready_i |=>
+      tier_msch_valid_o && $stable(tier_msch_req_o) && $stable(tier_msch_wdata_o))
+  else $fatal(1, "%m: a_msch_hold");
+
+  a_cmd_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_valid_q && !cmd_ready |=> cmd_valid_q && $stable(cmd_q))
+  else $fatal(1, "%m: a_cmd_hold");
+
+  a_no_valid_in_reset :
+  assert property (@(posedge clk_i)
+    !rst_ni |-> !tier_mdc_valid_o && !tier_msch_valid_o && !tier_csr_err_valid_o &&
+                tier_mdc_append_ok_o == '0 && tier_mdc_lapfail_o == '0)
+  else $fatal(1, "%m: a_no_valid_in_reset");
+
+  // ==========================================================================
+  // Appends and the lap rule
+  // ==========================================================================
+  // svr_mdc appends only to a ring that reported room in the same cycle
+  a_append_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mdc_tier_append_valid_i |-> tier_mdc_append_ok_o[mdc_tier_append_i.part])
+  else $fatal(1, "%m: a_append_ok");
+
+  a_lapfail_no_frame :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (tier_mdc_lapfail_o & alloc_mdc_frame_valid_i) == '0)
+  else $fatal(1, "%m: a_lapfail_no_frame");
+
+  // ==========================================================================
+  // Sweep look-ups and moves
+  // ==========================================================================
+  a_age_op :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    age_valid |-> age_op.op == LopAge && age_op.eng == EngW'(EngTier))
+  else $fatal(1, "%m: a_age_op");
+
+  a_age_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    age_valid && !age_ready |=> age_valid && $stable(age_op))
+  else $fatal(1, "%m: a_age_hold");
+
+  a_done_with_move :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid |-> run_valid_q)
+  else $fatal(1, "%m: a_done_with_move");
+
+  a_ring_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ring_valid |-> ring_req.tag.src == SrcRing && ring_req.prio == PrioBg && !ring_req.narrow &&
+                   ring_req.tag.idx[PartW-1:0] == ring_req.part)
+  else $fatal(1, "%m: a_ring_req");
+
+endmodule
+
+bind svr_tier svr_tier_chk u_tier_chk (.*);

@@ -1,0 +1,372 @@
+// ============================================================================
+// svr_tier_sweep.sv : clock sweep, forced laps and demotion requests
+// ============================================================================
+
+module svr_tier_sweep
+  import svr_pkg::*;
+  import svr_tier_pkg::*;
+(
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  svr_region_t    [NumRegion-1:0]              csr_region_i,
+    input  svr_part_pool_t [  NumPart-1:0]              csr_part_i,
+    input  logic           [  NumPart-1:0][FrameCntW-1:0] alloc_used_frames_i,
+    input  logic           [  NumPart-1:0]              alloc_tier_freed_i,
+    input  logic           [  NumPart-1:0]              alloc_mdc_frame_valid_i,
+    input  logic           [  NumPart-1:0]              mdc_tier_force_i,
+    output logic           [  NumPart-1:0]              tier_mdc_lapfail_o,
+    input  logic           [  NumPart-1:0]              qos_tier_bg_ok_i,
+    // ring
+    input  logic           [  NumPart-1:0]              ring_pop_ready_i,
+    input  logic           [  NumPart-1:0][ RingCntW-1:0] ring_count_i,
+    output logic                                        ring_pop_valid_o,
+    output logic           [    PartW-1:0]              ring_pop_part_o,
+    input  logic                                        ring_ent_valid_i,
+    input  svr_ring_ent_t                               ring_ent_i,
+    output logic                                        ring_append_valid_o,
+    input  logic                                        ring_append_ready_i,
+    output svr_pgref_t                                  ring_append_o,
+    // look-ups in svr_mdc
+    output logic                                        age_valid_o,
+    input  logic                                        age_ready_i,
+    output svr_eop_t                                    age_op_o,
+    input  logic                                        mdc_eng_rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the look-up needs only the status
+    input  svr_ersp_t                                   mdc_eng_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // demotions
+    output logic                                        demote_valid_o,
+    input  logic                                        demote_ready_i,
+    output svr_pgref_t                                  demote_o,
+    output logic           [ MemLineW-1:0]              demote_line_o,
+    input  logic                                        done_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the page is the sweep's own
+    input  svr_mvdone_t                                 done_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic           [NumRegion-1:0]              busy_region_o
+);
+
+  // ==========================================================================
+  // Watermarks and force
+  // ==========================================================================
+  logic [NumPart-1:0] above_q;
+  logic [NumPart-1:0] force_q;
+  logic [NumPart-1:0] lap_active_q;
+  logic [NumPart-1:0] lap_freed_q;
+  logic [NumPart-1:0] lapfail_q;
+  logic [NumPart-1:0][RingCntW-1:0] lap_left_q;
+  logic [NumPart-1:0] lap_hold;
+  logic [NumPart-1:0] lap_end;
+  logic [NumPart-1:0] need;
+  logic [NumPart-1:0] eligible;
+  logic [NumPart-1:0] outstanding;
+  logic [NumPart-1:0][2:0] held;
+
+  assign need = above_q | force_q;
+
+  // A forced lap pops no further than its count, so that it can end
+  for (genvar p = 0; p < NumPart; p++) begin : g_elig
+    assign lap_hold[p] = lap_active_q[p] && lap_left_q[p] == '0;
+    assign eligible[p] = need[p] && ring_pop_ready_i[p] && qos_tier_bg_ok_i[p] && !lap_hold[p];
+  end
+
+  // ==========================================================================
+  // Pop arbitration
+  // ==========================================================================
+  sweep_st_e state_q;
+  logic [PartW-1:0] pop_part;
+  logic pop_any;
+  logic pop_fire;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the index of the grant is used
+  logic [NumPart-1:0] pop_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  svr_rr_arb #(
+      .N(NumPart)
+  ) u_pop_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (eligible),
+      .ack_i      (pop_fire),
+      .gnt_o      (pop_gnt),
+      .gnt_idx_o  (pop_part),
+      .gnt_valid_o(pop_any)
+  );
+
+  assign pop_fire         = state_q == SweepIdle && pop_any;
+  assign ring_pop_valid_o = pop_fire;
+  assign ring_pop_part_o  = pop_part;
+
+  // ==========================================================================
+  // Look-up of one popped entry at a time
+  // ==========================================================================
+  // svr_mdc answers LopAge with no tag and may answer out of order after a
+  // miss, so exactly one look-up is in flight.
+  logic [PartW-1:0] part_q;
+  logic force_age_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // reserved entry bits, other region fields
+  svr_ring_ent_t ent_q;
+  svr_region_t region;
+  /* verilator lint_on UNUSEDSIGNAL */
+  svr_eop_t op_q;
+  svr_eng_st_e status_q;
+  logic region_tiered;
+  logic rsp_fire;
+  logic act_done;
+  logic keep_valid_q;
+  svr_pgref_t keep_q;
+  dem_st_e dem_q;
+  svr_pgref_t dem_pg_q;
+  logic [MemLineW-1:0] dem_line_q;
+  logic dem_commit;
+  logic dem_back;
+  svr_pgref_t ent_pg;
+
+  assign region        = csr_region_i[ent_q.region];
+  assign region_tiered = region.en && region.mode == ModeTiered;
+  assign rsp_fire      = mdc_eng_rsp_valid_i && mdc_eng_rsp_i.eng == EngW'(EngTier) &&
+                         mdc_eng_rsp_i.op == LopAge;
+  assign ent_pg        = '{part: part_q, region: ent_q.region, page: ent_q.page};
+
+  always_comb begin
+    act_done = 1'b0;
+    unique case (status_q)
+      EngFreed, EngStale: act_done = 1'b1;
+      EngDemote:          act_done = dem_q == DemIdle;
+      default:            act_done = !keep_valid_q;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= SweepIdle;
+      part_q      <= '0;
+      force_age_q <= 1'b0;
+      ent_q       <= '0;
+      op_q        <= '0;
+      status_q    <= EngOk;
+    end else begin
+      unique case (state_q)
+        SweepIdle: begin
+          if (pop_fire) begin
+            state_q     <= SweepEntry;
+            part_q      <= pop_part;
+            force_age_q <= force_q[pop_part];
+          end
+        end
+        SweepEntry: begin
+          if (ring_ent_valid_i) begin
+            state_q <= SweepLook;
+            ent_q   <= ring_ent_i;
+          end
+        end
+        SweepLook: begin
+          // invalid entries and entries of a region no longer tiered are dropped
+          if (!ent_q.valid || !region_tiered) begin
+            state_q <= SweepIdle;
+          end else begin
+            state_q          <= SweepAge;
+            op_q             <= '0;
+            op_q.op          <= LopAge;
+            op_q.eng         <= EngW'(EngTier);
+            op_q.force_age   <= force_age_q;
+            op_q.part        <= part_q;
+            op_q.region      <= ent_q.region;
+            op_q.page        <= ent_q.page;
+            op_q.desc_line   <= {region.desc_base, {LineIdxW{1'b0}}} + MemLineW'(ent_q.page);
+          end
+        end
+        SweepAge: begin
+          if (age_ready_i) begin
+            state_q <= SweepWait;
+          end
+        end
+        SweepWait: begin
+          if (rsp_fire) begin
+            state_q  <= SweepAct;
+            status_q <= mdc_eng_rsp_i.status;
+          end
+        end
+        SweepAct: begin
+          if (act_done) begin
+            state_q <= SweepIdle;
+          end
+        end
+        default: state_q <= SweepIdle;
+      endcase
+    end
+  end
+
+  assign age_valid_o = state_q == SweepAge;
+  assign age_op_o    = op_q;
+
+  // ==========================================================================
+  // Append again: aged pages, then pages whose demotion did not commit
+  // ==========================================================================
+  logic keep_load;
+
+  assign keep_load = state_q == SweepAct && act_done && status_q != EngFreed &&
+                     status_q != EngStale && status_q != EngDemote;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_valid_q <= 1'b0;
+      keep_q       <= '0;
+    end else begin
+      if (keep_load) begin
+        keep_valid_q <= 1'b1;
+        keep_q       <= ent_pg;
+      end else if (keep_valid_q && ring_append_ready_i) begin
+        keep_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign ring_append_valid_o = keep_valid_q || dem_q == DemBack;
+  assign ring_append_o       = keep_valid_q ? keep_q : dem_pg_q;
+
+  // ==========================================================================
+  // Demotion: one at a time, held until the engine reports it done
+  // ==========================================================================
+  assign dem_commit = done_valid_i && done_i.kind == MoveDemote && done_i.status == MvCommitted;
+  assign dem_back   = done_valid_i && done_i.kind == MoveDemote && done_i.status != MvCommitted;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dem_q      <= DemIdle;
+      dem_pg_q   <= '0;
+      dem_line_q <= '0;
+    end else begin
+      unique case (dem_q)
+        DemIdle: begin
+          if (state_q == SweepAct && status_q == EngDemote) begin
+            dem_q      <= DemPend;
+            dem_pg_q   <= ent_pg;
+            dem_line_q <= op_q.desc_line;
+          end
+        end
+        DemPend: begin
+          if (demote_ready_i) begin
+            dem_q <= DemMove;
+          end
+        end
+        DemMove: begin
+          if (dem_commit) begin
+            dem_q <= DemIdle;
+          end else if (dem_back) begin
+            dem_q <= DemBack;
+          end
+        end
+        DemBack: begin
+          if (!keep_valid_q && ring_append_ready_i) begin
+            dem_q <= DemIdle;
+          end
+        end
+        default: dem_q <= DemIdle;
+      endcase
+    end
+  end
+
+  assign demote_valid_o = dem_q == DemPend;
+  assign demote_o       = dem_pg_q;
+  assign demote_line_o  = dem_line_q;
+
+  // ==========================================================================
+  // Laps
+  // ==========================================================================
+  // Work of a partition still in flight: the look-up, an entry waiting to be
+  // appended again, and the demotion. A lap waits for all of it, so that a
+  // demotion begun in the lap ends before the lap does.
+  for (genvar p = 0; p < NumPart; p++) begin : g_lap
+    logic look_here;
+    logic keep_here;
+    logic dem_here;
+    logic freed_now;
+    logic start;
+
+    assign look_here = state_q != SweepIdle && part_q == PartW'(p);
+    assign keep_here = keep_valid_q && keep_q.part == PartW'(p);
+    assign dem_here  = dem_q != DemIdle && dem_pg_q.part == PartW'(p);
+    assign held[p]   = 3'(look_here) + 3'(keep_here) + 3'(dem_here);
+    assign outstanding[p] = look_here || keep_here || dem_here;
+
+    // A frame counts as freed as soon as its free is certain: the page was
+    // found all zero, or its demotion committed and the deferred free of its
+    // frame is pending.
+    assign freed_now = (state_q == SweepAct && status_q == EngFreed && part_q == PartW'(p)) ||
+                       (dem_commit && dem_pg_q.part == PartW'(p));
+    assign start     = force_q[p] && !lap_active_q[p];
+    assign lap_end[p] = lap_active_q[p] && !outstanding[p] &&
+                        (lap_left_q[p] == '0 || ring_count_i[p] == '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        above_q[p]      <= 1'b0;
+        force_q[p]      <= 1'b0;
+        lap_active_q[p] <= 1'b0;
+        lap_freed_q[p]  <= 1'b0;
+        lap_left_q[p]   <= '0;
+        lapfail_q[p]    <= 1'b0;
+      end else begin
+        if (alloc_used_frames_i[p] > FrameCntW'(csr_part_i[p].frame_high)) begin
+          above_q[p] <= 1'b1;
+        end else if (alloc_used_frames_i[p] <= FrameCntW'(csr_part_i[p].frame_low)) begin
+          above_q[p] <= 1'b0;
+        end
+
+        // A freed frame ends the shortage: the parked writes retry and take it
+        if (alloc_tier_freed_i[p]) begin
+          force_q[p]      <= 1'b0;
+          lap_active_q[p] <= 1'b0;
+        end else if (lap_end[p]) begin
+          force_q[p]      <= mdc_tier_force_i[p];
+          lap_active_q[p] <= 1'b0;
+        end else if (start) begin
+          lap_active_q[p] <= 1'b1;
+          lap_freed_q[p]  <= 1'b0;
+          lap_left_q[p]   <= ring_count_i[p] + RingCntW'(held[p]);
+        end else if (mdc_tier_force_i[p]) begin
+          force_q[p] <= 1'b1;
+        end
+
+        if (lap_active_q[p] && !lap_end[p]) begin
+          if (freed_now) begin
+            lap_freed_q[p] <= 1'b1;
+          end
+          if (pop_fire && pop_part == PartW'(p) && lap_left_q[p] != '0) begin
+            lap_left_q[p] <= lap_left_q[p] - 1'b1;
+          end
+        end
+
+        if (alloc_tier_freed_i[p] || alloc_mdc_frame_valid_i[p]) begin
+          lapfail_q[p] <= 1'b0;
+        end else if (lap_end[p] && !lap_freed_q[p] && !freed_now) begin
+          lapfail_q[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign tier_mdc_lapfail_o = lapfail_q & ~alloc_mdc_frame_valid_i;
+
+  // ==========================================================================
+  // Regions in use
+  // ==========================================================================
+  // While the entry is read its region is not known yet, so every region
+  // counts as busy for that cycle.
+  always_comb begin
+    busy_region_o = '0;
+    if (state_q == SweepEntry) begin
+      busy_region_o = '1;
+    end else if (state_q != SweepIdle) begin
+      busy_region_o[ent_q.region] = 1'b1;
+    end
+    if (keep_valid_q) begin
+      busy_region_o[keep_q.region] = 1'b1;
+    end
+    if (dem_q != DemIdle) begin
+      busy_region_o[dem_pg_q.region] = 1'b1;
+    end
+  end
+
+endmodule
