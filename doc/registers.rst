@@ -69,12 +69,17 @@ Offset               Name                  Type    Reset         Description
 0x0C88               CHUNK_POOL_BASE       RW      0x00000000    First chunk of the chunk pool
 0x0C8C               CHUNK_POOL_LIMIT      RW      0x00000000    Last chunk of the chunk pool
 0x0C90               STACK_BASE            RW      0x00000000    DRAM frame of the free-list stacks
+0x0C94               STACK_SIZE            RW      0x00000000    Entries of one stack area, log2
 0x0D00               CMD_FLUSH             WO      \-            Write back every dirty descriptor
 0x0D10               CMD_CLEAR_PAGE        RW      0x00000000    Page index for the page clear
 0x0D14               CMD_CLEAR_GO          WO      \-            Start a page clear
 0x0D20               CMD_FREE_BASE         RW      0x00000000    First entry of a free range
 0x0D24               CMD_FREE_COUNT        RW      0x00000000    Entries in a free range
-0x0D28               CMD_FREE_GO           WO      \-            Push a free range (refused)
+0x0D28               CMD_FREE_GO           WO      \-            Push a free range onto a free list
+0x0D30               CMD_POOL_SYNC         WO      \-            Write every stack top buffer to DRAM
+0x0D40               POOL_SEL              RW      0x00000000    Stack shown in POOL_COUNT and POOL_LOST
+0x0D44               POOL_COUNT            RO      0x00000000    Free entries of the selected stack
+0x0D48               POOL_LOST             RO      0x00000000    Lost entries of the selected stack
 0x0E00               CNT_CLEAR             WO      \-            Clear every usage counter
 0x1000 + 0x20·p      CNT_p_*               RO      0x00000000    Partition p usage counters
 ===================  ====================  ======  ============  ===========================================
@@ -92,6 +97,8 @@ Bit    Field        Meaning
 0      COMMIT       Region commit in progress
 1      WALK         Flush in progress
 2      CLEAR        Page clear in progress
+3      FREE         Free-range push in progress
+4      SYNC         Pool sync in progress
 =====  ===========  ===============================================================
 
 ``IRQ_STATUS`` collects the interrupt causes and ``IRQ_ENABLE`` has the same
@@ -108,6 +115,8 @@ Bit    Field        Set when
 2      COMMIT_DONE  A region commit has written its entry
 3      FLUSH_DONE   A flush has completed
 4      CLEAR_DONE   A page clear has completed
+5      FREE_DONE    A free-range push has completed
+6      SYNC_DONE    A pool sync has completed
 =====  ===========  ===============================================================
 
 11.4 Errors
@@ -120,25 +129,30 @@ A write to ``ERR_COUNT`` clears it, and errors reported in the cycle of the
 write are counted after the clear.
 
 ``ERR_LOG`` captures the first error while its valid bit is clear. When
-several errors arrive in one cycle, the one from the lowest-numbered source
-is captured: host port, descriptor cache, decoder, refused check of a
-command, refused go. Writing 1 to bit 31 in a strobed byte clears the valid
-bit and re-arms the log, and an error reported in the cycle of that write
-is captured. The other fields keep their values until the next capture.
+several errors arrive in one cycle, one is captured, in this order of
+priority: host port, descriptor cache, decoder, allocator, tier unit,
+repack unit, refused check of a command (including a page clear that could
+not be applied), refused write (a go or a configuration write). Writing 1
+to bit 31 in a strobed byte clears the valid bit and re-arms the log, and
+an error reported in the cycle of that write is captured. The other fields
+keep their values until the next capture.
 
 =======  ======  ==================================================================
 Bits     Field   Meaning
 =======  ======  ==================================================================
 3:0      CODE    Error code (section 9)
-11:8     PART    Partition of the request, 0 for commands
+11:8     PART    Partition of the request or of a refused partition register,
+                 0 for commands
 19:16    REGION  Region entry of the request, or the entry named by the command
 31       VALID   The log holds an error
 =======  ======  ==================================================================
 
 ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` hold the 48-bit address of the logged
 error. It is the region-relative byte address of the line for host line
-errors, the DRAM byte address for descriptor errors, and the register
-offset of the go register (for example 0x011C) for a refused command.
+errors, and the DRAM byte address for descriptor, stack and ring errors.
+For a refused command it is the offset of the go register (for example
+0x011C), and for a refused configuration write the offset of the register
+written (for example 0x0460 for ``PART_FRAME_RSV`` of partition 1).
 
 11.5 Region staging and commit
 ------------------------------
@@ -164,40 +178,39 @@ RGN_COMMIT      3:0     ENTRY: table entry to write
 RGN_COMMIT      31      GO
 ==============  ======  =====================================================
 
+A commit runs these steps, with ``STATUS.COMMIT`` set throughout:
+
+1. ``csr_hif_region_hold_o[n]`` is asserted.
+2. From the second cycle of the hold on, the block waits until
+   ``hif_csr_region_busy_i[n]``, ``tier_csr_busy_i[n]`` and
+   ``rpk_csr_busy_i[n]`` are low in the same cycle.
+3. When the old entry is enabled in compress-in-place or tiered mode, a
+   descriptor walk with invalidate runs over its descriptor lines, from
+   line ``RGN_DESC·64`` to that line plus (last − first), as 30-bit DRAM
+   line addresses. ``csr_mdc_walk_req_o`` stays high until
+   ``mdc_csr_walk_done_i`` pulses.
+4. The entry is written, the hold is released in the same cycle,
+   ``STATUS.COMMIT`` clears and ``IRQ_STATUS.COMMIT_DONE`` is set.
+
 A commit is refused as a command error (code 9, the entry in REGION) and
 changes nothing when a command is already running, or when the staged entry
 is enabled and any of the following holds:
 
 - The last page is below the first page.
 - The region has more than 2^25 pages (last − first ≥ 2^25).
-- The mode is tiered or reserved, because tiered mode is not built in this
-  release.
+- The mode is reserved (3).
 
-A disabled entry is committed without these checks. Otherwise the commit
-runs these steps, with ``STATUS.COMMIT`` set throughout:
-
-1. ``csr_hif_region_hold_o[n]`` is asserted.
-2. From the second cycle of the hold on, the block waits until
-   ``hif_csr_region_busy_i[n]`` is low.
-3. When the old entry is enabled in compress-in-place mode, a descriptor
-   walk with invalidate runs over its descriptor lines, from line
-   ``RGN_DESC·64`` to that line plus (last − first), as 30-bit DRAM line
-   addresses. ``csr_mdc_walk_req_o`` stays high until
-   ``mdc_csr_walk_done_i`` pulses.
-4. The entry is written, the hold is released in the same cycle,
-   ``STATUS.COMMIT`` clears and ``IRQ_STATUS.COMMIT_DONE`` is set.
-
-Software keeps the descriptor array of a compress-in-place region inside
-DRAM, so that the walk range does not wrap past line 2^30 − 1.
+A disabled entry is committed without these checks. Software keeps the
+descriptor array of a compress-in-place or tiered region inside DRAM, so
+that the walk range does not wrap past line 2^30 − 1.
 
 11.6 Partition configuration
 ----------------------------
 
 Partition *p* has the following registers at 0x0400 + 0x40·*p* + offset.
-The tracker, MSHR and write-queue limits drive ``csr_part_o`` and take
-effect at once. The token, frame and chunk registers are stored and read
-back but have no effect in this release, because the regulator, the
-allocator and the tiering units are not built.
+The tracker, MSHR and write-queue limits drive ``csr_part_o``, the token
+registers drive ``csr_part_tok_o`` and the frame, chunk and ring registers
+drive ``csr_part_pool_o``. Every register takes effect at once.
 
 ======  ================  ======  ===========  =================================================
 Offset  Register          Bits    Reset        Field
@@ -208,17 +221,40 @@ Offset  Register          Bits    Reset        Field
 0x08    PART_WR_TRK       6:0     0            MIN write trackers reserved
 0x08    PART_WR_TRK       22:16   64           MAX write trackers
 0x0C    PART_MSHR         4:0     16           MAX descriptor-cache MSHRs
-0x10    PART_WQ           6:0     56           MAX scheduler write entries held by host writes
-0x14    PART_HOST_TOKEN   15:0    0            RATE, host lines per 1,024 cycles (no effect)
-0x14    PART_HOST_TOKEN   31:16   0            DEPTH, bucket size in lines (no effect)
-0x18    PART_BG_TOKEN     31:0    0            Background bucket, as PART_HOST_TOKEN (no effect)
-0x1C    PART_FRAME_QUOTA  23:0    0            Frame quota (no effect)
-0x20    PART_FRAME_RSV    23:0    0            Frames reserved (no effect)
-0x24    PART_CHUNK_QUOTA  26:0    0            Chunk quota (no effect)
-0x28    PART_CHUNK_RSV    26:0    0            Chunks reserved (no effect)
-0x2C    PART_FRAME_HIGH   23:0    0            Sweep start watermark in frames (no effect)
-0x30    PART_FRAME_LOW    23:0    0            Sweep stop watermark in frames (no effect)
+0x10    PART_WQ           6:0     48           MAX scheduler write entries held by host writes
+0x14    PART_HOST_TOKEN   15:0    0            RATE, host lines per 1,024 cycles
+0x14    PART_HOST_TOKEN   31:16   0            DEPTH, bucket size in lines
+0x18    PART_BG_TOKEN     15:0    0            RATE, background lines per 1,024 cycles
+0x18    PART_BG_TOKEN     31:16   0            DEPTH, background bucket size in lines
+0x1C    PART_FRAME_QUOTA  23:0    0            Frame quota
+0x20    PART_FRAME_RSV    23:0    0            Frames reserved
+0x24    PART_CHUNK_QUOTA  26:0    0            Chunk quota
+0x28    PART_CHUNK_RSV    26:0    0            Chunks reserved
+0x2C    PART_FRAME_HIGH   23:0    0            Sweep start watermark in frames
+0x30    PART_FRAME_LOW    23:0    0            Sweep stop watermark in frames
+0x34    PART_RING_BASE    23:0    0            DRAM frame of the sweep ring
+0x38    PART_RING_SIZE    23:0    0            Sweep ring size in entries
 ======  ================  ======  ===========  =================================================
+
+A write to one of the following registers is refused when the rule in the
+table holds for the value it would write (after its strobes). A refused
+write completes with OKAY, the register keeps its value, and a command
+error is logged with code 9, PART = *p* and the offset of the register in
+``ERR_ADDR``. The rule is evaluated in the setup phase of the transfer,
+with the allocator's free counts of that cycle.
+
+================  ==========================================================
+Register          Refused when
+================  ==========================================================
+PART_FRAME_RSV    new − old > ``alloc_csr_frame_avail_i`` (a raise beyond the
+                  free shared frames)
+PART_CHUNK_RSV    new − old > ``alloc_csr_chunk_avail_i``
+PART_FRAME_QUOTA  new > ``PART_RING_SIZE``
+PART_RING_SIZE    new < ``PART_FRAME_QUOTA``
+================  ==========================================================
+
+A lowered reservation is always accepted. Software therefore writes
+``PART_RING_SIZE`` before it raises ``PART_FRAME_QUOTA``.
 
 11.7 Scheduler
 --------------
@@ -241,8 +277,8 @@ MSCH_RUN    25:16   256    AGE_MAX, cycles after which a waiting request is serv
 11.8 Tiering and pools
 ----------------------
 
-These registers are stored and read back but have no effect in this
-release.
+These registers drive ``csr_pool_o``. Stack *s* occupies 2^``STACK_SIZE``
+entries of four bytes from byte ``STACK_BASE``·4096 + *s*·2^(``STACK_SIZE`` + 2).
 
 ==================  ======  ============================================================
 Register            Bits    Field
@@ -254,14 +290,15 @@ FRAME_POOL_LIMIT    23:0    Last DRAM frame of the frame pool
 CHUNK_POOL_BASE     26:0    First chunk pointer of the chunk pool
 CHUNK_POOL_LIMIT    26:0    Last chunk pointer of the chunk pool
 STACK_BASE          23:0    First DRAM frame of the free-list stacks
+STACK_SIZE          4:0     log2 of the entries of one stack area (``stack_shift``)
 ==================  ======  ============================================================
 
 11.9 Commands
 -------------
 
-One command runs at a time. A go written while a commit, flush or page
-clear runs is refused as a command error in the cycle of the write, and
-the running command continues.
+One command runs at a time. A go written while a commit, flush, page
+clear, free-range push or pool sync runs is refused as a command error in
+the cycle of the write, and the running command continues.
 
 ==================  ======  ===============================================================
 Register            Bits    Field
@@ -270,9 +307,12 @@ CMD_FLUSH           0       GO: write back every dirty descriptor
 CMD_CLEAR_PAGE      24:0    Page index within the region
 CMD_CLEAR_GO        3:0     REGION: table entry of the page
 CMD_CLEAR_GO        31      GO
-CMD_FREE_BASE       26:0    First frame or chunk of the range (stored only)
-CMD_FREE_COUNT      26:0    Number of entries (stored only)
-CMD_FREE_GO         31      GO: refused
+CMD_FREE_BASE       26:0    First frame number or chunk pointer of the range
+CMD_FREE_COUNT      26:0    Number of entries
+CMD_FREE_GO         4:0     LIST: partition 0 to 15, or 16 for the shared list
+CMD_FREE_GO         16      CHUNK: 0 frame pool, 1 chunk pool
+CMD_FREE_GO         31      GO
+CMD_POOL_SYNC       0       GO: write every stack top buffer to DRAM
 CNT_CLEAR           0       GO: clear every usage counter
 ==================  ======  ===============================================================
 
@@ -281,21 +321,61 @@ A flush requests a descriptor walk over all lines without invalidate
 ``csr_mdc_walk_inval_o`` = 0). ``STATUS.WALK`` is set until
 ``mdc_csr_walk_done_i`` pulses, and ``IRQ_STATUS.FLUSH_DONE`` is then set.
 
-A page clear writes the descriptor of one compress-in-place page as zero,
-which also clears its poison. It is refused as a command error (code 9, the
-region in REGION) when the committed entry is not enabled in
-compress-in-place mode or the page index is above last − first. Otherwise
-``csr_mdc_clear_valid_o`` is raised with line ``RGN_DESC·64`` plus the page
-index until ``csr_mdc_clear_ready_i``, and the command completes when
-``mdc_csr_clear_done_i`` pulses, in the cycle of the handshake or later.
-``STATUS.CLEAR`` is set until then, and ``IRQ_STATUS.CLEAR_DONE`` is set at
+A page clear resets the descriptor of one page of a compress-in-place or
+tiered region, which also clears its poison (the descriptor cache applies
+the tiered rules). It is refused as a command error (code 9, the region in
+REGION) when the committed entry is not enabled in one of these modes or
+the page index is above last − first. Otherwise ``csr_mdc_clear_valid_o``
+is raised with line ``RGN_DESC·64`` plus the page index until
+``csr_mdc_clear_ready_i``, and the command completes when
+``mdc_csr_clear_done_i`` or ``mdc_csr_clear_fail_i`` pulses, in the cycle
+of the handshake or later. ``STATUS.CLEAR`` is set until then. A done sets
+``IRQ_STATUS.CLEAR_DONE``. A fail means the clear could not be applied (for
+example every way of the descriptor's cache set is pinned). It ends the
+command with a command error (code 9, the region in REGION, ``ERR_ADDR`` =
+0x0D14) and does not set ``CLEAR_DONE``.
+
+A free-range push hands the range base, base + 1, ... of ``CMD_FREE_COUNT``
+entries to the allocator for list LIST of the pool named by CHUNK. Frames
+are given as frame numbers and chunks as chunk pointers. The go is refused
+as a command error (code 9, ``ERR_ADDR`` = 0x0D28) in the cycle of its
+write when a command runs, LIST is above 16, the count is zero, or the
+range leaves the pool, that is base < ``FRAME_POOL_BASE`` or
+base + count − 1 > ``FRAME_POOL_LIMIT`` for frames, and the same with
+``CHUNK_POOL_BASE`` and ``CHUNK_POOL_LIMIT`` for chunks. Otherwise
+``csr_alloc_push_valid_o`` is raised with ``csr_alloc_push_o`` until
+``csr_alloc_push_ready_i``, and the command completes when
+``alloc_csr_push_done_i`` pulses, in the cycle of the handshake or later.
+``STATUS.FREE`` is set until then, and ``IRQ_STATUS.FREE_DONE`` is set at
 the end.
 
-The free-range push belongs to the allocator, which is not built in this
-release, so every go written to ``CMD_FREE_GO`` is refused as a command
-error.
+A pool sync raises ``csr_alloc_sync_req_o`` and holds it until
+``alloc_csr_sync_done_i`` pulses. ``STATUS.SYNC`` is set until then, and
+``IRQ_STATUS.SYNC_DONE`` is set at the end.
 
-11.10 Usage counters
+11.10 Free-list stacks
+----------------------
+
+The allocator keeps one stack per list and pool. Frame stacks have the
+indexes 0 to 16 (the list number), and chunk stacks 17 + 2·list + half,
+where half is the chunk half of the entries. ``POOL_SEL`` drives
+``csr_alloc_sel_o`` and selects the stack whose counts are read in the
+following registers.
+
+==========  ======  ==================================================================
+Register    Bits    Field
+==========  ======  ==================================================================
+POOL_SEL    5:0     Stack index, 0 to 50
+POOL_COUNT  27:0    Free entries of the selected stack, in DRAM and on chip
+                    (``alloc_csr_count_i``)
+POOL_LOST   27:0    Entries the selected stack lost after a stack error
+                    (``alloc_csr_lost_i``)
+==========  ======  ==================================================================
+
+``POOL_COUNT`` and ``POOL_LOST`` read as zero while ``POOL_SEL`` is above
+50.
+
+11.11 Usage counters
 --------------------
 
 Partition *p* has the following counters at 0x1000 + 0x20·*p* + offset.
@@ -311,9 +391,12 @@ Offset  Register     Counts
                      per narrow beat, reads and writes together
 0x0C    BYTES_HI     Bytes moved, bits 63:32, as captured by the last read of BYTES_LO
                      of the same partition
-0x10    BG_LINES     Background lines, zero in this release
-0x14    FRAMES       Frames in use, zero in this release
-0x18    CHUNKS       Chunks in use, zero in this release
+0x10    BG_LINES     Memory-port beats issued with background priority, narrow or
+                     full, 32-bit wrapping
+0x14    FRAMES       Frames charged to the partition (``alloc_used_frames_i``), not
+                     cleared by CNT_CLEAR
+0x18    CHUNKS       Chunks charged to the partition (``alloc_used_chunks_i``), not
+                     cleared by CNT_CLEAR
 ======  ===========  ====================================================================
 
 Software reads ``BYTES_LO`` and then ``BYTES_HI`` to get a consistent 64-bit

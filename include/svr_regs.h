@@ -21,6 +21,10 @@
 #define SVR_STATUS_WALK_MASK            0x00000002u
 #define SVR_STATUS_CLEAR_SHIFT          2u
 #define SVR_STATUS_CLEAR_MASK           0x00000004u
+#define SVR_STATUS_FREE_SHIFT           3u
+#define SVR_STATUS_FREE_MASK            0x00000008u
+#define SVR_STATUS_SYNC_SHIFT           4u
+#define SVR_STATUS_SYNC_MASK            0x00000010u
 
 /* ============================================================================
  * Interrupt
@@ -39,7 +43,11 @@
 #define SVR_IRQ_FLUSH_DONE_MASK         0x00000008u
 #define SVR_IRQ_CLEAR_DONE_SHIFT        4u
 #define SVR_IRQ_CLEAR_DONE_MASK         0x00000010u
-#define SVR_IRQ_ALL_MASK                0x0000001Fu
+#define SVR_IRQ_FREE_DONE_SHIFT         5u
+#define SVR_IRQ_FREE_DONE_MASK          0x00000020u
+#define SVR_IRQ_SYNC_DONE_SHIFT         6u
+#define SVR_IRQ_SYNC_DONE_MASK          0x00000040u
+#define SVR_IRQ_ALL_MASK                0x0000007Fu
 
 /* ============================================================================
  * Errors
@@ -75,6 +83,10 @@
 #define SVR_ERR_CODE_DECERR             7u
 #define SVR_ERR_CODE_BURST              8u
 #define SVR_ERR_CODE_CMD                9u
+#define SVR_ERR_CODE_STACK              10u
+#define SVR_ERR_CODE_RING               11u
+#define SVR_ERR_CODE_COPY               12u
+#define SVR_ERR_CODE_SPACE              13u
 
 /* ============================================================================
  * Region staging and committed table
@@ -143,7 +155,7 @@
 #define SVR_PART_MSHR_RESET             0x00000010u
 #define SVR_PART_MSHR_MAX_MASK          0x0000001Fu
 #define SVR_PART_WQ                     0x0010u
-#define SVR_PART_WQ_RESET               0x00000038u
+#define SVR_PART_WQ_RESET               0x00000030u
 #define SVR_PART_WQ_MAX_MASK            0x0000007Fu
 #define SVR_PART_HOST_TOKEN             0x0014u
 #define SVR_PART_BG_TOKEN               0x0018u
@@ -158,6 +170,8 @@
 #define SVR_PART_CHUNK_RSV              0x0028u
 #define SVR_PART_FRAME_HIGH             0x002Cu
 #define SVR_PART_FRAME_LOW              0x0030u
+#define SVR_PART_RING_BASE              0x0034u
+#define SVR_PART_RING_SIZE              0x0038u
 #define SVR_PART_FRAME_MASK             0x00FFFFFFu
 #define SVR_PART_CHUNK_MASK             0x07FFFFFFu
 
@@ -196,6 +210,8 @@
 #define SVR_CHUNK_POOL_BASE             0x0C88u
 #define SVR_CHUNK_POOL_LIMIT            0x0C8Cu
 #define SVR_STACK_BASE                  0x0C90u
+#define SVR_STACK_SIZE                  0x0C94u
+#define SVR_STACK_SIZE_MASK             0x0000001Fu
 #define SVR_FRAME_MASK                  0x00FFFFFFu
 #define SVR_CHUNK_MASK                  0x07FFFFFFu
 
@@ -215,6 +231,19 @@
 #define SVR_CMD_FREE_MASK               0x07FFFFFFu
 #define SVR_CMD_FREE_GO                 0x0D28u
 #define SVR_CMD_FREE_GO_GO_MASK         0x80000000u
+#define SVR_CMD_FREE_GO_LIST_SHIFT      0u
+#define SVR_CMD_FREE_GO_LIST_MASK       0x0000001Fu
+#define SVR_CMD_FREE_GO_CHUNK_SHIFT     16u
+#define SVR_CMD_FREE_GO_CHUNK_MASK      0x00010000u
+#define SVR_FREE_LIST_SHARED            16u
+#define SVR_CMD_POOL_SYNC               0x0D30u
+#define SVR_CMD_POOL_SYNC_GO_MASK       0x00000001u
+#define SVR_POOL_SEL                    0x0D40u
+#define SVR_POOL_SEL_MASK               0x0000003Fu
+#define SVR_POOL_COUNT                  0x0D44u
+#define SVR_POOL_LOST                   0x0D48u
+#define SVR_POOL_STACKS                 51u
+#define SVR_POOL_CHUNK_STACK            17u
 
 /* ============================================================================
  * Counters

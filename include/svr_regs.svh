@@ -23,6 +23,10 @@ localparam int unsigned SVR_STATUS_WALK_SHIFT          = 32'd1;
 localparam int unsigned SVR_STATUS_WALK_MASK           = 32'h0000_0002;
 localparam int unsigned SVR_STATUS_CLEAR_SHIFT         = 32'd2;
 localparam int unsigned SVR_STATUS_CLEAR_MASK          = 32'h0000_0004;
+localparam int unsigned SVR_STATUS_FREE_SHIFT          = 32'd3;
+localparam int unsigned SVR_STATUS_FREE_MASK           = 32'h0000_0008;
+localparam int unsigned SVR_STATUS_SYNC_SHIFT          = 32'd4;
+localparam int unsigned SVR_STATUS_SYNC_MASK           = 32'h0000_0010;
 
 // ============================================================================
 // Interrupt
@@ -41,7 +45,11 @@ localparam int unsigned SVR_IRQ_FLUSH_DONE_SHIFT       = 32'd3;
 localparam int unsigned SVR_IRQ_FLUSH_DONE_MASK        = 32'h0000_0008;
 localparam int unsigned SVR_IRQ_CLEAR_DONE_SHIFT       = 32'd4;
 localparam int unsigned SVR_IRQ_CLEAR_DONE_MASK        = 32'h0000_0010;
-localparam int unsigned SVR_IRQ_ALL_MASK               = 32'h0000_001F;
+localparam int unsigned SVR_IRQ_FREE_DONE_SHIFT        = 32'd5;
+localparam int unsigned SVR_IRQ_FREE_DONE_MASK         = 32'h0000_0020;
+localparam int unsigned SVR_IRQ_SYNC_DONE_SHIFT        = 32'd6;
+localparam int unsigned SVR_IRQ_SYNC_DONE_MASK         = 32'h0000_0040;
+localparam int unsigned SVR_IRQ_ALL_MASK               = 32'h0000_007F;
 
 // ============================================================================
 // Errors
@@ -77,6 +85,10 @@ localparam int unsigned SVR_ERR_CODE_DECODE            = 32'd6;
 localparam int unsigned SVR_ERR_CODE_DECERR            = 32'd7;
 localparam int unsigned SVR_ERR_CODE_BURST             = 32'd8;
 localparam int unsigned SVR_ERR_CODE_CMD               = 32'd9;
+localparam int unsigned SVR_ERR_CODE_STACK             = 32'd10;
+localparam int unsigned SVR_ERR_CODE_RING              = 32'd11;
+localparam int unsigned SVR_ERR_CODE_COPY              = 32'd12;
+localparam int unsigned SVR_ERR_CODE_SPACE             = 32'd13;
 
 // ============================================================================
 // Region staging and committed table
@@ -145,7 +157,7 @@ localparam int unsigned SVR_PART_MSHR                  = 32'h000C;
 localparam int unsigned SVR_PART_MSHR_RESET            = 32'h0000_0010;
 localparam int unsigned SVR_PART_MSHR_MAX_MASK         = 32'h0000_001F;
 localparam int unsigned SVR_PART_WQ                    = 32'h0010;
-localparam int unsigned SVR_PART_WQ_RESET              = 32'h0000_0038;
+localparam int unsigned SVR_PART_WQ_RESET              = 32'h0000_0030;
 localparam int unsigned SVR_PART_WQ_MAX_MASK           = 32'h0000_007F;
 localparam int unsigned SVR_PART_HOST_TOKEN            = 32'h0014;
 localparam int unsigned SVR_PART_BG_TOKEN              = 32'h0018;
@@ -160,6 +172,8 @@ localparam int unsigned SVR_PART_CHUNK_QUOTA           = 32'h0024;
 localparam int unsigned SVR_PART_CHUNK_RSV             = 32'h0028;
 localparam int unsigned SVR_PART_FRAME_HIGH            = 32'h002C;
 localparam int unsigned SVR_PART_FRAME_LOW             = 32'h0030;
+localparam int unsigned SVR_PART_RING_BASE             = 32'h0034;
+localparam int unsigned SVR_PART_RING_SIZE             = 32'h0038;
 localparam int unsigned SVR_PART_FRAME_MASK            = 32'h00FF_FFFF;
 localparam int unsigned SVR_PART_CHUNK_MASK            = 32'h07FF_FFFF;
 
@@ -198,6 +212,8 @@ localparam int unsigned SVR_FRAME_POOL_LIMIT           = 32'h0C84;
 localparam int unsigned SVR_CHUNK_POOL_BASE            = 32'h0C88;
 localparam int unsigned SVR_CHUNK_POOL_LIMIT           = 32'h0C8C;
 localparam int unsigned SVR_STACK_BASE                 = 32'h0C90;
+localparam int unsigned SVR_STACK_SIZE                 = 32'h0C94;
+localparam int unsigned SVR_STACK_SIZE_MASK            = 32'h0000_001F;
 localparam int unsigned SVR_FRAME_MASK                 = 32'h00FF_FFFF;
 localparam int unsigned SVR_CHUNK_MASK                 = 32'h07FF_FFFF;
 
@@ -217,6 +233,19 @@ localparam int unsigned SVR_CMD_FREE_COUNT             = 32'h0D24;
 localparam int unsigned SVR_CMD_FREE_MASK              = 32'h07FF_FFFF;
 localparam int unsigned SVR_CMD_FREE_GO                = 32'h0D28;
 localparam int unsigned SVR_CMD_FREE_GO_GO_MASK        = 32'h8000_0000;
+localparam int unsigned SVR_CMD_FREE_GO_LIST_SHIFT     = 32'd0;
+localparam int unsigned SVR_CMD_FREE_GO_LIST_MASK      = 32'h0000_001F;
+localparam int unsigned SVR_CMD_FREE_GO_CHUNK_SHIFT    = 32'd16;
+localparam int unsigned SVR_CMD_FREE_GO_CHUNK_MASK     = 32'h0001_0000;
+localparam int unsigned SVR_FREE_LIST_SHARED           = 32'd16;
+localparam int unsigned SVR_CMD_POOL_SYNC              = 32'h0D30;
+localparam int unsigned SVR_CMD_POOL_SYNC_GO_MASK      = 32'h0000_0001;
+localparam int unsigned SVR_POOL_SEL                   = 32'h0D40;
+localparam int unsigned SVR_POOL_SEL_MASK              = 32'h0000_003F;
+localparam int unsigned SVR_POOL_COUNT                 = 32'h0D44;
+localparam int unsigned SVR_POOL_LOST                  = 32'h0D48;
+localparam int unsigned SVR_POOL_STACKS                = 32'd51;
+localparam int unsigned SVR_POOL_CHUNK_STACK           = 32'd17;
 
 // ============================================================================
 // Counters

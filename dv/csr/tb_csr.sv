@@ -77,6 +77,26 @@ module tb_csr;
   logic          [    PartW-1:0] beat_part;
   logic          [NumErrSrc-1:0] err_valid;
   svr_err_t      [NumErrSrc-1:0] err;
+  logic          [NumRegion-1:0] tier_busy;
+  logic          [NumRegion-1:0] rpk_busy;
+  svr_part_pool_t [ NumPart-1:0] part_pool;
+  svr_part_tok_t [  NumPart-1:0] part_tok;
+  svr_pool_cfg_t                 pool_cfg;
+  logic                          clear_fail;
+  logic                          push_valid;
+  logic                          push_ready;
+  svr_push_t                     push;
+  logic                          push_done;
+  logic                          sync_req;
+  logic                          sync_done;
+  logic          [FrameCntW-1:0] frame_avail;
+  logic          [ PoolCntW-1:0] chunk_avail;
+  logic          [   StackW-1:0] pool_sel;
+  logic          [ PoolCntW-1:0] pool_count;
+  logic          [ PoolCntW-1:0] pool_lost;
+  logic [NumPart-1:0][FrameCntW-1:0] used_frames;
+  logic [NumPart-1:0][ PoolCntW-1:0] used_chunks;
+  svr_prio_e                     beat_prio;
 
   svr_csr u_dut (
       .clk_i                 (clk),
@@ -95,8 +115,13 @@ module tb_csr;
       .csr_region_o          (csr_region),
       .csr_hif_region_hold_o (region_hold),
       .hif_csr_region_busy_i (region_busy),
+      .tier_csr_busy_i       (tier_busy),
+      .rpk_csr_busy_i        (rpk_busy),
       .csr_part_o            (csr_part),
+      .csr_part_pool_o       (part_pool),
+      .csr_part_tok_o        (part_tok),
       .csr_msch_cfg_o        (msch_cfg),
+      .csr_pool_o            (pool_cfg),
       .csr_mdc_walk_req_o    (walk_req),
       .csr_mdc_walk_inval_o  (walk_inval),
       .csr_mdc_walk_lo_o     (walk_lo),
@@ -106,6 +131,20 @@ module tb_csr;
       .csr_mdc_clear_ready_i (clear_ready),
       .csr_mdc_clear_line_o  (clear_line),
       .mdc_csr_clear_done_i  (clear_done),
+      .mdc_csr_clear_fail_i  (clear_fail),
+      .csr_alloc_push_valid_o(push_valid),
+      .csr_alloc_push_ready_i(push_ready),
+      .csr_alloc_push_o      (push),
+      .alloc_csr_push_done_i (push_done),
+      .csr_alloc_sync_req_o  (sync_req),
+      .alloc_csr_sync_done_i (sync_done),
+      .alloc_csr_frame_avail_i(frame_avail),
+      .alloc_csr_chunk_avail_i(chunk_avail),
+      .csr_alloc_sel_o       (pool_sel),
+      .alloc_csr_count_i     (pool_count),
+      .alloc_csr_lost_i      (pool_lost),
+      .alloc_used_frames_i   (used_frames),
+      .alloc_used_chunks_i   (used_chunks),
       .hif_disp_valid_i      (disp_valid),
       .hif_disp_op_i         (disp_op),
       .hif_disp_part_i       (disp_part),
@@ -113,6 +152,7 @@ module tb_csr;
       .msch_csr_beat_write_i (beat_write),
       .msch_csr_beat_narrow_i(beat_narrow),
       .msch_csr_beat_part_i  (beat_part),
+      .msch_csr_beat_prio_i  (beat_prio),
       .err_valid_i           (err_valid),
       .err_i                 (err)
   );
@@ -269,6 +309,7 @@ module tb_csr;
   bit last_walk_inval;
   int unsigned clear_ready_delay = 2;
   int unsigned clear_done_delay = 3;
+  bit clear_fails = 1'b0;
   int unsigned clear_count = 0;
   int unsigned clear_timer = 0;
   int unsigned clear_done_timer = 0;
@@ -308,6 +349,7 @@ module tb_csr;
   always @(negedge clk) begin
     clear_ready <= 1'b0;
     clear_done  <= 1'b0;
+    clear_fail  <= 1'b0;
     if (model_on) begin
       if (clear_valid && !clear_taken) begin
         if (clear_timer == clear_ready_delay) begin
@@ -317,7 +359,8 @@ module tb_csr;
           last_clear_line  <= clear_line;
           clear_done_timer <= clear_done_delay;
           if (clear_done_delay == 0) begin
-            clear_done  <= 1'b1;
+            clear_done  <= !clear_fails;
+            clear_fail  <= clear_fails;
             clear_count <= clear_count + 1;
             clear_taken <= 1'b0;
           end
@@ -329,11 +372,81 @@ module tb_csr;
           fail("clear still valid after its handshake");
         end
         if (clear_done_timer <= 1) begin
-          clear_done  <= 1'b1;
+          clear_done  <= !clear_fails;
+          clear_fail  <= clear_fails;
           clear_count <= clear_count + 1;
           clear_taken <= 1'b0;
         end else begin
           clear_done_timer <= clear_done_timer - 1;
+        end
+      end
+    end
+  end
+
+  // svr_alloc takes a free-range push after a delay and reports it done
+  // later, or in the cycle of the handshake when the done delay is zero
+  int unsigned push_ready_delay = 2;
+  int unsigned push_done_delay = 5;
+  int unsigned push_count = 0;
+  int unsigned push_timer = 0;
+  int unsigned push_done_timer = 0;
+  bit push_taken = 1'b0;
+  svr_push_t last_push;
+  int unsigned sync_delay = 6;
+  int unsigned sync_count = 0;
+  int unsigned sync_timer = 0;
+  bit sync_active = 1'b0;
+
+  always @(negedge clk) begin
+    push_ready <= 1'b0;
+    push_done  <= 1'b0;
+    if (model_on) begin
+      if (push_valid && !push_taken) begin
+        if (push_timer == push_ready_delay) begin
+          push_ready      <= 1'b1;
+          push_taken      <= 1'b1;
+          push_timer      <= 0;
+          last_push       <= push;
+          push_done_timer <= push_done_delay;
+          if (push_done_delay == 0) begin
+            push_done  <= 1'b1;
+            push_count <= push_count + 1;
+            push_taken <= 1'b0;
+          end
+        end else begin
+          push_timer <= push_timer + 1;
+        end
+      end else if (push_taken) begin
+        if (push_valid) begin
+          fail("push still valid after its handshake");
+        end
+        if (push_done_timer <= 1) begin
+          push_done  <= 1'b1;
+          push_count <= push_count + 1;
+          push_taken <= 1'b0;
+        end else begin
+          push_done_timer <= push_done_timer - 1;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    sync_done <= 1'b0;
+    if (model_on) begin
+      if (!sync_active && sync_req && !sync_done) begin
+        sync_active <= 1'b1;
+        sync_timer  <= sync_delay;
+      end else if (sync_active) begin
+        if (!sync_req) begin
+          fail("sync request dropped before done");
+        end
+        if (sync_timer == 0) begin
+          sync_done   <= 1'b1;
+          sync_active <= 1'b0;
+          sync_count  <= sync_count + 1;
+        end else begin
+          sync_timer <= sync_timer - 1;
         end
       end
     end
@@ -361,7 +474,36 @@ module tb_csr;
     end
   end
 
-  // The entry changes only while held and after busy has been low
+  // The copy engines of svr_tier and svr_rpk stay busy for their own time
+  // after the hold, and may also be busy before it
+  int unsigned tier_busy_cycles = 0;
+  int unsigned rpk_busy_cycles = 0;
+  int unsigned tier_timer[NumRegion];
+  int unsigned rpk_timer[NumRegion];
+  logic [NumRegion-1:0] engine_busy_force = '0;
+
+  always @(negedge clk) begin
+    for (int n = 0; n < NumRegion; n++) begin
+      if (!rst_n) begin
+        tier_busy[n]  <= 1'b0;
+        rpk_busy[n]   <= 1'b0;
+        tier_timer[n] <= 0;
+        rpk_timer[n]  <= 0;
+      end else if (region_hold[n]) begin
+        tier_busy[n]  <= tier_timer[n] < tier_busy_cycles || engine_busy_force[n];
+        rpk_busy[n]   <= rpk_timer[n] < rpk_busy_cycles;
+        tier_timer[n] <= tier_timer[n] + 1;
+        rpk_timer[n]  <= rpk_timer[n] + 1;
+      end else begin
+        tier_busy[n]  <= engine_busy_force[n];
+        rpk_busy[n]   <= 1'b0;
+        tier_timer[n] <= 0;
+        rpk_timer[n]  <= 0;
+      end
+    end
+  end
+
+  // The entry changes only while held and after every busy has been low
   svr_region_t [NumRegion-1:0] region_seen;
   logic [NumRegion-1:0] busy_seen;
   logic [NumRegion-1:0] hold_seen;
@@ -377,7 +519,7 @@ module tb_csr;
       end
     end
     region_seen = csr_region;
-    busy_seen   = region_busy;
+    busy_seen   = region_busy | tier_busy | rpk_busy;
     hold_seen   = region_hold;
     rst_seen    = rst_n;
   end
@@ -453,6 +595,10 @@ module tb_csr;
           "PART_FRAME_HIGH[%0d]", n));
       add(svr_part_addr(n, SVR_PART_FRAME_LOW), 0, SVR_PART_FRAME_MASK, KindRw, $sformatf(
           "PART_FRAME_LOW[%0d]", n));
+      add(svr_part_addr(n, SVR_PART_RING_BASE), 0, SVR_PART_FRAME_MASK, KindRw, $sformatf(
+          "PART_RING_BASE[%0d]", n));
+      add(svr_part_addr(n, SVR_PART_RING_SIZE), 0, SVR_PART_FRAME_MASK, KindRw, $sformatf(
+          "PART_RING_SIZE[%0d]", n));
     end
 
     add(SVR_MSCH_MAP, SVR_MSCH_MAP_RESET,
@@ -469,6 +615,7 @@ module tb_csr;
     add(SVR_CHUNK_POOL_BASE, 0, SVR_CHUNK_MASK, KindRw, "CHUNK_POOL_BASE");
     add(SVR_CHUNK_POOL_LIMIT, 0, SVR_CHUNK_MASK, KindRw, "CHUNK_POOL_LIMIT");
     add(SVR_STACK_BASE, 0, SVR_FRAME_MASK, KindRw, "STACK_BASE");
+    add(SVR_STACK_SIZE, 0, SVR_STACK_SIZE_MASK, KindRw, "STACK_SIZE");
 
     add(SVR_CMD_FLUSH, 0, 0, KindWo, "CMD_FLUSH");
     add(SVR_CMD_CLEAR_PAGE, 0, SVR_CMD_CLEAR_PAGE_MASK, KindRw, "CMD_CLEAR_PAGE");
@@ -476,6 +623,10 @@ module tb_csr;
     add(SVR_CMD_FREE_BASE, 0, SVR_CMD_FREE_MASK, KindRw, "CMD_FREE_BASE");
     add(SVR_CMD_FREE_COUNT, 0, SVR_CMD_FREE_MASK, KindRw, "CMD_FREE_COUNT");
     add(SVR_CMD_FREE_GO, 0, 0, KindWo, "CMD_FREE_GO");
+    add(SVR_CMD_POOL_SYNC, 0, 0, KindWo, "CMD_POOL_SYNC");
+    add(SVR_POOL_SEL, 0, SVR_POOL_SEL_MASK, KindRw, "POOL_SEL");
+    add(SVR_POOL_COUNT, 0, 0, KindRo, "POOL_COUNT");
+    add(SVR_POOL_LOST, 0, 0, KindRo, "POOL_LOST");
     add(SVR_CNT_CLEAR, 0, 0, KindWo, "CNT_CLEAR");
 
     for (int n = 0; n < SVR_CNT_BLOCKS; n++) begin
@@ -504,12 +655,18 @@ module tb_csr;
     return mask;
   endfunction
 
+  function automatic bit is_quota(input int unsigned addr);
+    return addr >= SVR_PART_BLOCK && addr < SVR_PART_BLOCK + SVR_PART_BLOCKS * SVR_PART_BLOCK_STRIDE
+           && (addr - SVR_PART_BLOCK) % SVR_PART_BLOCK_STRIDE == SVR_PART_FRAME_QUOTA;
+  endfunction
+
   // Command go bits, kept clear in the access sweep
   function automatic int unsigned go_mask(input int unsigned addr);
     if (addr == SVR_RGN_COMMIT) return SVR_RGN_COMMIT_GO_MASK;
     if (addr == SVR_CMD_FLUSH) return SVR_CMD_FLUSH_GO_MASK;
     if (addr == SVR_CMD_CLEAR_GO) return SVR_CMD_CLEAR_GO_GO_MASK;
     if (addr == SVR_CMD_FREE_GO) return SVR_CMD_FREE_GO_GO_MASK;
+    if (addr == SVR_CMD_POOL_SYNC) return SVR_CMD_POOL_SYNC_GO_MASK;
     if (addr == SVR_CNT_CLEAR) return SVR_CNT_CLEAR_GO_MASK;
     if (addr == SVR_ERR_LOG) return SVR_ERR_LOG_VALID_MASK;
     return 0;
@@ -532,10 +689,16 @@ module tb_csr;
     logic [3:0] strb;
 
     phase = "access types";
+    // no reservation raise and no frame quota is refused during the sweep
+    frame_avail = '1;
+    chunk_avail = '1;
     foreach (regs[i]) begin
       value = $urandom & ~go_mask(regs[i].addr);
       unique case (regs[i].kind)
         KindRw: begin
+          if (is_quota(regs[i].addr)) begin
+            wr(regs[i].addr + SVR_PART_RING_SIZE - SVR_PART_FRAME_QUOTA, SVR_PART_FRAME_MASK);
+          end
           wr(regs[i].addr, value);
           rd_expect(regs[i].addr, value & regs[i].mask, {regs[i].name, " after a full write"});
           model = value & regs[i].mask;
@@ -549,6 +712,9 @@ module tb_csr;
           end
           wr(regs[i].addr, regs[i].reset);
           rd_expect(regs[i].addr, regs[i].reset, {regs[i].name, " restored"});
+          if (is_quota(regs[i].addr)) begin
+            wr(regs[i].addr + SVR_PART_RING_SIZE - SVR_PART_FRAME_QUOTA, 0);
+          end
         end
         KindRo, KindW1c, KindWclr: begin
           // nothing is pending, so none of these writes may change a value
@@ -564,9 +730,11 @@ module tb_csr;
     rd_expect(SVR_STATUS, 0, "STATUS after the sweep");
     rd_expect(SVR_ERR_COUNT, 0, "ERR_COUNT after the sweep");
     rd_expect(SVR_IRQ_STATUS, 0, "IRQ_STATUS after the sweep");
-    if (walk_count != 0 || clear_count != 0) begin
+    if (walk_count != 0 || clear_count != 0 || push_count != 0 || sync_count != 0) begin
       fail("a command ran during the sweep");
     end
+    frame_avail = '0;
+    chunk_avail = '0;
   endtask
 
   // ==========================================================================
@@ -591,23 +759,25 @@ module tb_csr;
   endtask
 
   // Addresses beside and between the register blocks
-  localparam int unsigned Gaps[22] = '{
+  localparam int unsigned Gaps[24] = '{
       32'h000C,
       32'h002C,
       32'h00FC,
       32'h0120,
       32'h021C,
       32'h03FC,
-      32'h0434,
+      32'h043C,
       32'h07FC,
       32'h0800,
       32'h0BFC,
       32'h0C0C,
       32'h0C48,
-      32'h0C94,
+      32'h0C98,
       32'h0D04,
       32'h0D18,
       32'h0D2C,
+      32'h0D34,
+      32'h0D4C,
       32'h0E04,
       32'h101C,
       32'h11FC,
@@ -765,6 +935,25 @@ module tb_csr;
     rd_expect(SVR_IRQ_STATUS, SVR_IRQ_ERR_LOGGED_MASK | SVR_IRQ_ERR_LOST_MASK,
               "IRQ_STATUS after sources 1 and 2");
 
+    // the allocator, tier and repack sources in their priority order
+    for (int k = 0; k < 3; k++) begin
+      logic [NumErrSrc-1:0] valid;
+      wr(SVR_ERR_LOG, SVR_ERR_LOG_VALID_MASK);
+      e[ErrSrcAlloc] = make_err(SVR_ERR_CODE_STACK, 0, 0, 48'h0000_0001_0000);
+      e[ErrSrcTier]  = make_err(SVR_ERR_CODE_RING, 2, 0, 48'h0000_0002_0000);
+      e[ErrSrcRpk]   = make_err(SVR_ERR_CODE_COPY, 4, 9, 48'h0000_0003_0000);
+      valid = (k == 0) ? 6'b111000 : (k == 1) ? 6'b110000 : 6'b100000;
+      pulse_errors(valid, e);
+      expect_log(k == 0 ? SVR_ERR_CODE_STACK : k == 1 ? SVR_ERR_CODE_RING : SVR_ERR_CODE_COPY,
+                 k * 2, k == 2 ? 9 : 0, 48'h0000_0001_0000 * (k + 1), "engine sources");
+    end
+    wr(SVR_ERR_COUNT, 0);
+    err_total = 0;
+    wr(SVR_ERR_STATUS, SVR_ERR_STATUS_MASK);
+    e[ErrSrcAlloc] = '0;
+    e[ErrSrcTier]  = '0;
+    e[ErrSrcRpk]   = '0;
+
     // a single error into an empty log is not lost
     wr(SVR_ERR_LOG, SVR_ERR_LOG_VALID_MASK);
     wr(SVR_IRQ_STATUS, SVR_IRQ_ALL_MASK);
@@ -868,7 +1057,7 @@ module tb_csr;
     rd(SVR_STATUS, data);
     expect_eq(data, SVR_STATUS_COMMIT_MASK, {what, " STATUS while committing"});
     wait_idle(what);
-    if (!old.en || old.mode != SVR_MODE_CIP) begin
+    if (!old.en || !(old.mode inside {SVR_MODE_CIP, SVR_MODE_TIERED})) begin
       expect_eq(walk_count, walks, {what, " walks"});
     end else begin
       lo = longint'(old.desc) << 6;
@@ -965,9 +1154,40 @@ module tb_csr;
     commit_refused(7, r, "limit below base");
     commit_refused(7, make_region(1, SVR_MODE_CIP, 36'h1_0000_0000, 36'h200_0001, 0, 0),
                    "span of 2^25 + 1 pages");
-    commit_refused(7, make_region(1, SVR_MODE_TIERED, 36'h1_0000_0000, 36'h10, 0, 0),
-                   "tiered mode");
     commit_refused(7, make_region(1, 3, 36'h1_0000_0000, 36'h10, 0, 0), "reserved mode");
+
+    // tiered entries, waiting for both copy engines as well as the host port
+    busy_cycles      = 3;
+    tier_busy_cycles = 12;
+    rpk_busy_cycles  = 5;
+    commit_ok(7, make_region(1, SVR_MODE_TIERED, 36'h1_0000_0000, 36'h10, 0, 24'h10_0000),
+              "tiered commit");
+    rpk_busy_cycles = 20;
+    walk_delay      = 6;
+    commit_ok(7, make_region(1, SVR_MODE_TIERED, 36'h1_0000_0000, 36'h2000, 0, 24'h20_0000),
+              "replace tiered");
+    tier_busy_cycles = 0;
+    rpk_busy_cycles  = 0;
+    commit_ok(7, make_region(1, SVR_MODE_CIP, 36'h1_0000_0000, 36'h40, 24'h30_0000, 24'h30_1000),
+              "tiered to compress in place");
+    commit_ok(7, make_region(1, SVR_MODE_TIERED, 36'h1_0000_0000, 36'h40, 0, 24'h30_2000),
+              "compress in place to tiered");
+
+    // an engine busy in the region before the hold keeps the commit waiting
+    engine_busy_force[7] = 1'b1;
+    stage(make_region(1, SVR_MODE_TIERED, 36'h1_0000_0000, 36'h80, 0, 24'h30_3000));
+    wr(SVR_IRQ_STATUS, SVR_IRQ_ALL_MASK);
+    wr(SVR_RGN_COMMIT, SVR_RGN_COMMIT_GO_MASK | 7);
+    idle(60);
+    rd_expect(SVR_STATUS, SVR_STATUS_COMMIT_MASK, "STATUS while an engine is busy");
+    if (region_hold != 16'h0080) fail("hold not asserted while an engine is busy");
+    check_table(7, "entry while an engine is busy");
+    engine_busy_force[7] = 1'b0;
+    wait_idle("commit after the engine released");
+    table_model[7] = make_region(1, SVR_MODE_TIERED, 36'h1_0000_0000, 36'h80, 0, 24'h30_3000);
+    check_table(7, "commit after the engine released");
+    rd_expect(SVR_IRQ_STATUS, SVR_IRQ_COMMIT_DONE_MASK, "IRQ_STATUS after the engine released");
+    commit_ok(7, make_region(0, SVR_MODE_BYPASS, 0, 1, 0, 0), "disable tiered entry");
 
     // a go while a commit runs is refused and the running commit completes
     walk_delay  = 40;
@@ -1098,22 +1318,317 @@ module tb_csr;
       rd_expect(SVR_ERR_COUNT, 0, "ERR_COUNT after a large page clear");
     end
 
-    // free range is not built: every go is refused
+    // page clear in a tiered region
     clear_errors();
-    wr(SVR_CMD_FREE_BASE, 32'h100);
-    wr(SVR_CMD_FREE_COUNT, 32'h10);
-    wr(SVR_CMD_FREE_GO, SVR_CMD_FREE_GO_GO_MASK);
-    idle(2);
-    expect_log(SVR_ERR_CODE_CMD, 0, 0, SVR_CMD_FREE_GO, "free range");
-    rd_expect(SVR_ERR_STATUS, 1 << SVR_ERR_CODE_CMD, "ERR_STATUS after a free range");
-    rd_expect(SVR_STATUS, 0, "STATUS after a free range");
-    wr(SVR_CMD_FREE_BASE, 0);
-    wr(SVR_CMD_FREE_COUNT, 0);
+    commit_ok(6, make_region(1, SVR_MODE_TIERED, 36'h6_0000_0000, 36'h100, 0, 24'h60_0000),
+              "tiered region for page clears");
+    wr(SVR_IRQ_STATUS, SVR_IRQ_ALL_MASK);
+    for (int k = 0; k < 2; k++) begin
+      int unsigned page;
+      page   = (k == 0) ? 32'hFF : 32'h21;
+      clears = clear_count;
+      wr(SVR_CMD_CLEAR_PAGE, page);
+      wr(SVR_CMD_CLEAR_GO, SVR_CMD_CLEAR_GO_GO_MASK | 6);
+      wait_idle("tiered page clear");
+      expect_eq(clear_count, clears + 1, "tiered page clears");
+      expect_eq(last_clear_line, (longint'(table_model[6].desc) << 6) + page,
+                "tiered page clear line");
+      rd_expect(SVR_IRQ_STATUS, SVR_IRQ_CLEAR_DONE_MASK, "IRQ_STATUS after a tiered page clear");
+      rd_expect(SVR_ERR_COUNT, 0, "ERR_COUNT after a tiered page clear");
+      wr(SVR_IRQ_STATUS, SVR_IRQ_ALL_MASK);
+    end
+
+    // a clear that cannot be applied ends as a command error, with the
+    // failure after the handshake and in its cycle
+    clear_fails = 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      clear_done_delay = (k == 0) ? 4 : 0;
+      clears = clear_count;
+      wr(SVR_ERR_LOG, SVR_ERR_LOG_VALID_MASK);
+      wr(SVR_CMD_CLEAR_PAGE, 32'h3);
+      wr(SVR_CMD_CLEAR_GO, SVR_CMD_CLEAR_GO_GO_MASK | 6);
+      rd_expect(SVR_STATUS, SVR_STATUS_CLEAR_MASK, "STATUS during a failing page clear");
+      wait_idle("failing page clear");
+      err_total++;
+      expect_eq(clear_count, clears + 1, "failing page clears");
+      expect_log(SVR_ERR_CODE_CMD, 0, 6, SVR_CMD_CLEAR_GO, "failing page clear");
+      rd_expect(SVR_ERR_COUNT, err_total, "ERR_COUNT after a failing page clear");
+      rd_expect(SVR_IRQ_STATUS, SVR_IRQ_ERR_LOGGED_MASK, "IRQ_STATUS after a failing page clear");
+      wr(SVR_IRQ_STATUS, SVR_IRQ_ALL_MASK);
+    end
+    clear_fails = 1'b0;
     wr(SVR_CMD_CLEAR_PAGE, 0);
+    clear_errors();
+
+    check_free_range();
+    check_pool_sync();
     clear_errors();
     walk_delay = 5;
     clear_ready_delay = 2;
     clear_done_delay = 3;
+  endtask
+
+  // ==========================================================================
+  // Free-range push, pool sync and stack status
+  // ==========================================================================
+  localparam int unsigned FramePoolBase = 32'h10_0100;
+  localparam int unsigned FramePoolLimit = 32'h10_01FF;
+  localparam int unsigned ChunkPoolBase = 32'h100_8000;
+  localparam int unsigned ChunkPoolLimit = 32'h100_FFFF;
+  localparam int unsigned Sels[6] = '{0, 16, 17, 50, 51, 63};
+
+  function automatic int unsigned free_go(input bit chunk, input int unsigned list);
+    return SVR_CMD_FREE_GO_GO_MASK | (int'(chunk) << SVR_CMD_FREE_GO_CHUNK_SHIFT)
+           | ((list << SVR_CMD_FREE_GO_LIST_SHIFT) & SVR_CMD_FREE_GO_LIST_MASK);
+  endfunction
+
+  task automatic free_ok(input bit chunk, input int unsigned list, input int unsigned base,
+                         input int unsigned count, input string what);
+    int unsigned pushes;
+    pushes = push_count;
+    wr(SVR_CMD_FREE_BASE, base);
+    wr(SVR_CMD_FREE_COUNT, count);
+    wr(SVR_CMD_FREE_GO, free_go(chunk, list));
+    rd_expect(SVR_STATUS, SVR_STATUS_FREE_MASK, {what, " STATUS during the push"});
+    wait_idle(what);
+    expect_eq(push_count, pushes + 1, {what, " pushes"});
+    expect_eq(last_push.chunk, chunk, {what, " push chunk"});
+    expect_eq(last_push.list, list, {what, " push list"});
+    expect_eq(last_push.base, base, {what, " push base"});
+    expect_eq(last_push.count, count, {what, " push count"});
+    rd_expect(SVR_IRQ_STATUS, SVR_IRQ_FREE_DONE_MASK, {what, " IRQ_STATUS"});
+    rd_expect(SVR_ERR_COUNT, err_total, {what, " ERR_COUNT"});
+    wr(SVR_IRQ_STATUS, SVR_IRQ_ALL_MASK);
+  endtask
+
+  // A refused go is reported in the cycle of its write
+  task automatic free_refused(input bit chunk, input int unsigned list, input int unsigned base,
+                              input int unsigned count, input string what);
+    int unsigned pushes;
+    int unsigned data;
+    pushes = push_count;
+    wr(SVR_ERR_LOG, SVR_ERR_LOG_VALID_MASK);
+    wr(SVR_CMD_FREE_BASE, base);
+    wr(SVR_CMD_FREE_COUNT, count);
+    wr(SVR_CMD_FREE_GO, free_go(chunk, list));
+    err_total++;
+    rd(SVR_STATUS, data);
+    expect_eq(data & SVR_STATUS_FREE_MASK, 0, {what, " STATUS.FREE"});
+    idle(10);
+    expect_eq(push_count, pushes, {what, " pushes"});
+    if (push_valid) fail({what, ": push raised"});
+    expect_log(SVR_ERR_CODE_CMD, 0, 0, SVR_CMD_FREE_GO, what);
+    rd_expect(SVR_ERR_COUNT, err_total, {what, " ERR_COUNT"});
+    rd_expect(SVR_IRQ_STATUS, SVR_IRQ_ERR_LOGGED_MASK, {what, " IRQ_STATUS"});
+    wr(SVR_IRQ_STATUS, SVR_IRQ_ALL_MASK);
+  endtask
+
+  task automatic check_free_range();
+    int unsigned pushes;
+
+    phase = "free range";
+    clear_errors();
+    wr(SVR_FRAME_POOL_BASE, FramePoolBase);
+    wr(SVR_FRAME_POOL_LIMIT, FramePoolLimit);
+    wr(SVR_CHUNK_POOL_BASE, ChunkPoolBase);
+    wr(SVR_CHUNK_POOL_LIMIT, ChunkPoolLimit);
+
+    // accepted ranges, up to both pool ends, every list kind
+    push_ready_delay = 3;
+    push_done_delay  = 7;
+    free_ok(1'b0, 3, FramePoolBase, FramePoolLimit - FramePoolBase + 1, "whole frame pool");
+    free_ok(1'b0, SVR_FREE_LIST_SHARED, FramePoolLimit, 1, "last frame to the shared list");
+    push_ready_delay = 0;
+    push_done_delay  = 0;
+    free_ok(1'b1, 15, ChunkPoolBase, 32'h10, "chunks, done at the handshake");
+    push_done_delay = 2;
+    free_ok(1'b1, SVR_FREE_LIST_SHARED, ChunkPoolBase + 32'h10,
+            ChunkPoolLimit - ChunkPoolBase - 32'hF, "chunks to the pool end");
+
+    // refused: list, count, and ranges leaving either pool at either end
+    free_refused(1'b0, SVR_FREE_LIST_SHARED + 1, FramePoolBase, 1, "list 17");
+    free_refused(1'b1, 31, ChunkPoolBase, 1, "list 31");
+    free_refused(1'b0, 0, FramePoolBase, 0, "count 0");
+    free_refused(1'b0, 0, FramePoolBase - 1, 2, "frame range below the pool");
+    free_refused(1'b0, 0, FramePoolBase + 32'h80, 32'h81, "frame range past the pool");
+    free_refused(1'b1, 0, ChunkPoolBase - 1, 1, "chunk range below the pool");
+    free_refused(1'b1, 0, ChunkPoolLimit, 2, "chunk range past the pool");
+    free_refused(1'b1, 0, FramePoolBase, 1, "frame range named as chunks");
+    free_refused(1'b0, 0, ChunkPoolBase, 1, "chunk range named as frames");
+    free_refused(1'b0, 0, 32'h7FF_FFFF, 32'h7FF_FFFF, "range past 2^27");
+
+    // refused while another command runs, which goes on
+    walk_delay = 30;
+    wr(SVR_CMD_FLUSH, 1);
+    free_refused(1'b0, 1, FramePoolBase, 4, "free range during a flush");
+    wait_idle("flush beside a refused free range");
+    wr(SVR_IRQ_STATUS, SVR_IRQ_ALL_MASK);
+    walk_delay = 5;
+
+    // a go while a push runs is refused and the push completes
+    push_ready_delay = 10;
+    push_done_delay  = 10;
+    pushes           = push_count;
+    wr(SVR_CMD_FREE_BASE, FramePoolBase);
+    wr(SVR_CMD_FREE_COUNT, 8);
+    wr(SVR_CMD_FREE_GO, free_go(1'b0, 2));
+    wr(SVR_ERR_LOG, SVR_ERR_LOG_VALID_MASK);
+    wr(SVR_CMD_FREE_GO, free_go(1'b0, 2));
+    err_total++;
+    expect_log(SVR_ERR_CODE_CMD, 0, 0, SVR_CMD_FREE_GO, "free range while a push runs");
+    wait_idle("push beside a refused go");
+    expect_eq(push_count, pushes + 1, "push beside a refused go");
+    rd_expect(SVR_IRQ_STATUS, SVR_IRQ_ERR_LOGGED_MASK | SVR_IRQ_FREE_DONE_MASK,
+              "IRQ_STATUS after a push beside a refused go");
+    wr(SVR_IRQ_STATUS, SVR_IRQ_ALL_MASK);
+
+    // a go bit in an unstrobed byte does nothing
+    wr(SVR_CMD_FREE_GO, free_go(1'b0, 2), 4'b0111);
+    idle(4);
+    expect_eq(push_count, pushes + 1, "unstrobed free-range go");
+    rd_expect(SVR_ERR_COUNT, err_total, "ERR_COUNT after an unstrobed free-range go");
+
+    push_ready_delay = 2;
+    push_done_delay  = 5;
+    wr(SVR_CMD_FREE_BASE, 0);
+    wr(SVR_CMD_FREE_COUNT, 0);
+    clear_errors();
+  endtask
+
+  task automatic check_pool_sync();
+    int unsigned syncs;
+    int unsigned data;
+
+    phase = "pool sync";
+    clear_errors();
+    for (int k = 0; k < 2; k++) begin
+      sync_delay = (k == 0) ? 0 : 25;
+      syncs = sync_count;
+      wr(SVR_CMD_POOL_SYNC, SVR_CMD_POOL_SYNC_GO_MASK);
+      rd_expect(SVR_STATUS, SVR_STATUS_SYNC_MASK, "STATUS during a sync");
+      if (k == 1) begin
+        // a second go while the sync runs is refused
+        wr(SVR_CMD_POOL_SYNC, SVR_CMD_POOL_SYNC_GO_MASK);
+        err_total++;
+        expect_log(SVR_ERR_CODE_CMD, 0, 0, SVR_CMD_POOL_SYNC, "sync while a sync runs");
+        if (!sync_req) fail("sync request dropped by a refused go");
+      end
+      wait_idle("pool sync");
+      expect_eq(sync_count, syncs + 1, "syncs");
+      if (sync_req) fail("sync request held after done");
+      rd(SVR_IRQ_STATUS, data);
+      expect_eq(data & SVR_IRQ_SYNC_DONE_MASK, SVR_IRQ_SYNC_DONE_MASK, "IRQ_STATUS after a sync");
+      wr(SVR_IRQ_STATUS, SVR_IRQ_ALL_MASK);
+    end
+    wr(SVR_CMD_POOL_SYNC, ~SVR_CMD_POOL_SYNC_GO_MASK);
+    idle(4);
+    expect_eq(sync_count, 2, "sync without go");
+    rd_expect(SVR_ERR_COUNT, err_total, "ERR_COUNT after the syncs");
+    sync_delay = 6;
+
+    // stack status follows POOL_SEL, and reads as zero past the last stack
+    phase = "stack status";
+    foreach (Sels[i]) begin
+      pool_count = PoolCntW'({$urandom, $urandom});
+      pool_lost  = PoolCntW'({$urandom, $urandom});
+      wr(SVR_POOL_SEL, Sels[i] | 32'hFFFF_FF00);
+      expect_eq(pool_sel, Sels[i], "csr_alloc_sel_o");
+      rd_expect(SVR_POOL_SEL, Sels[i], "POOL_SEL");
+      rd_expect(SVR_POOL_COUNT, Sels[i] < SVR_POOL_STACKS ? int'(pool_count) : 0, $sformatf(
+                "POOL_COUNT of stack %0d", Sels[i]));
+      rd_expect(SVR_POOL_LOST, Sels[i] < SVR_POOL_STACKS ? int'(pool_lost) : 0, $sformatf(
+                "POOL_LOST of stack %0d", Sels[i]));
+    end
+    pool_count = '0;
+    pool_lost  = '0;
+    wr(SVR_POOL_SEL, 0);
+  endtask
+
+  // ==========================================================================
+  // Refused configuration writes
+  // ==========================================================================
+  task automatic part_refused(input int unsigned part, input int unsigned offset,
+                              input int unsigned value, input int unsigned kept,
+                              input string what, input logic [3:0] strb = 4'hF);
+    wr(SVR_ERR_LOG, SVR_ERR_LOG_VALID_MASK);
+    wr(svr_part_addr(part, offset), value, strb);
+    err_total++;
+    rd_expect(svr_part_addr(part, offset), kept, {what, " kept"});
+    expect_log(SVR_ERR_CODE_CMD, part, 0, svr_part_addr(part, offset), what);
+    rd_expect(SVR_ERR_COUNT, err_total, {what, " ERR_COUNT"});
+  endtask
+
+  task automatic part_ok(input int unsigned part, input int unsigned offset,
+                         input int unsigned value, input string what);
+    wr(svr_part_addr(part, offset), value);
+    rd_expect(svr_part_addr(part, offset), value, what);
+    rd_expect(SVR_ERR_COUNT, err_total, {what, " ERR_COUNT"});
+  endtask
+
+  task automatic check_refusals();
+    phase = "refused writes";
+    clear_errors();
+
+    // frame quota against the ring size, both ways
+    part_ok(5, SVR_PART_RING_SIZE, 100, "RING_SIZE 100");
+    part_ok(5, SVR_PART_FRAME_QUOTA, 100, "FRAME_QUOTA at the ring size");
+    part_refused(5, SVR_PART_FRAME_QUOTA, 101, 100, "FRAME_QUOTA above the ring size");
+    part_refused(5, SVR_PART_RING_SIZE, 99, 100, "RING_SIZE below the frame quota");
+    part_ok(5, SVR_PART_RING_SIZE, 32'h150, "RING_SIZE raised");
+    part_refused(5, SVR_PART_FRAME_QUOTA, 32'h0001_0100, 100,
+                 "FRAME_QUOTA above the ring size in a strobed byte", 4'b0010);
+    part_ok(5, SVR_PART_FRAME_QUOTA, 32'h150, "FRAME_QUOTA raised to the ring size");
+    part_ok(4, SVR_PART_FRAME_QUOTA, 0, "FRAME_QUOTA of another partition");
+    expect_eq(part_pool[5].frame_quota, 32'h150, "csr_part_pool_o.frame_quota");
+    expect_eq(part_pool[5].ring_size, 32'h150, "csr_part_pool_o.ring_size");
+
+    // a reservation raise beyond the free shared capacity
+    frame_avail = 10;
+    part_ok(9, SVR_PART_FRAME_RSV, 10, "FRAME_RSV raised by the whole avail");
+    part_refused(9, SVR_PART_FRAME_RSV, 21, 10, "FRAME_RSV raised past avail");
+    frame_avail = 0;
+    part_ok(9, SVR_PART_FRAME_RSV, 3, "FRAME_RSV lowered with nothing free");
+    part_ok(9, SVR_PART_FRAME_RSV, 3, "FRAME_RSV rewritten with nothing free");
+    part_refused(9, SVR_PART_FRAME_RSV, 4, 3, "FRAME_RSV raised by one with nothing free");
+    frame_avail = '1;
+    part_ok(9, SVR_PART_FRAME_RSV, SVR_PART_FRAME_MASK, "FRAME_RSV raised to the top");
+    expect_eq(part_pool[9].frame_rsv, SVR_PART_FRAME_MASK, "csr_part_pool_o.frame_rsv");
+    part_ok(9, SVR_PART_FRAME_RSV, 0, "FRAME_RSV cleared");
+
+    chunk_avail = 28'h400_0000;
+    part_ok(2, SVR_PART_CHUNK_RSV, 28'h400_0000, "CHUNK_RSV raised by the whole avail");
+    chunk_avail = 28'h7;
+    part_refused(2, SVR_PART_CHUNK_RSV, 28'h400_0008, 28'h400_0000, "CHUNK_RSV raised past avail");
+    part_ok(2, SVR_PART_CHUNK_RSV, 28'h400_0007, "CHUNK_RSV raised by avail");
+    expect_eq(part_pool[2].chunk_rsv, 28'h400_0007, "csr_part_pool_o.chunk_rsv");
+    chunk_avail = '0;
+    part_ok(2, SVR_PART_CHUNK_RSV, 0, "CHUNK_RSV cleared");
+
+    // a refused write and a unit error in one cycle: the unit error is logged
+    frame_avail = 0;
+    wr(SVR_ERR_LOG, SVR_ERR_LOG_VALID_MASK);
+    wr(SVR_IRQ_STATUS, SVR_IRQ_ALL_MASK);
+    fork
+      wr(svr_part_addr(12, SVR_PART_FRAME_RSV), 1);
+      begin
+        svr_err_t [NumErrSrc-1:0] e;
+        e = '0;
+        e[ErrSrcRpk] = make_err(SVR_ERR_CODE_COPY, 7, 3, 48'h1234_5678);
+        @(negedge clk);
+        pulse_errors(1 << ErrSrcRpk, e);
+      end
+    join
+    err_total++;
+    expect_log(SVR_ERR_CODE_COPY, 7, 3, 48'h1234_5678, "rpk error beside a refused write");
+    rd_expect(svr_part_addr(12, SVR_PART_FRAME_RSV), 0, "FRAME_RSV beside a unit error");
+    rd_expect(SVR_ERR_COUNT, err_total, "ERR_COUNT beside a unit error");
+    rd_expect(SVR_IRQ_STATUS, SVR_IRQ_ERR_LOGGED_MASK | SVR_IRQ_ERR_LOST_MASK,
+              "IRQ_STATUS beside a unit error");
+
+    wr(svr_part_addr(5, SVR_PART_FRAME_QUOTA), 0);
+    wr(svr_part_addr(5, SVR_PART_RING_SIZE), 0);
+    rd_expect(SVR_ERR_COUNT, err_total, "ERR_COUNT after restoring");
+    clear_errors();
   endtask
 
   // ==========================================================================
@@ -1145,6 +1660,61 @@ module tb_csr;
       expect_eq(csr_part[n].wq_max, (value >> 7) & SVR_PART_WQ_MAX_MASK, "csr_part_o.wq_max");
     end
 
+    // pool, partition pool and token outputs
+    frame_avail = '1;
+    chunk_avail = '1;
+    for (int n = 0; n < NumPart; n++) begin
+      int unsigned v[8];
+      foreach (v[k]) v[k] = $urandom;
+      wr(svr_part_addr(n, SVR_PART_RING_SIZE), v[7]);
+      wr(svr_part_addr(n, SVR_PART_FRAME_QUOTA), v[0] & v[7]);
+      wr(svr_part_addr(n, SVR_PART_FRAME_RSV), v[1]);
+      wr(svr_part_addr(n, SVR_PART_CHUNK_QUOTA), v[2]);
+      wr(svr_part_addr(n, SVR_PART_CHUNK_RSV), v[3]);
+      wr(svr_part_addr(n, SVR_PART_FRAME_HIGH), v[4]);
+      wr(svr_part_addr(n, SVR_PART_FRAME_LOW), v[5]);
+      wr(svr_part_addr(n, SVR_PART_RING_BASE), v[6]);
+      wr(svr_part_addr(n, SVR_PART_HOST_TOKEN), v[1] ^ v[2]);
+      wr(svr_part_addr(n, SVR_PART_BG_TOKEN), v[3] ^ v[4]);
+      expect_eq(part_pool[n].frame_quota, v[0] & v[7] & SVR_PART_FRAME_MASK, "frame_quota");
+      expect_eq(part_pool[n].frame_rsv, v[1] & SVR_PART_FRAME_MASK, "frame_rsv");
+      expect_eq(part_pool[n].chunk_quota, v[2] & SVR_PART_CHUNK_MASK, "chunk_quota");
+      expect_eq(part_pool[n].chunk_rsv, v[3] & SVR_PART_CHUNK_MASK, "chunk_rsv");
+      expect_eq(part_pool[n].frame_high, v[4] & SVR_PART_FRAME_MASK, "frame_high");
+      expect_eq(part_pool[n].frame_low, v[5] & SVR_PART_FRAME_MASK, "frame_low");
+      expect_eq(part_pool[n].ring_base, v[6] & SVR_PART_FRAME_MASK, "ring_base");
+      expect_eq(part_pool[n].ring_size, v[7] & SVR_PART_FRAME_MASK, "ring_size");
+      expect_eq(part_tok[n].host_rate, (v[1] ^ v[2]) & SVR_PART_TOKEN_RATE_MASK, "host_rate");
+      expect_eq(part_tok[n].host_depth, (v[1] ^ v[2]) >> SVR_PART_TOKEN_DEPTH_SHIFT, "host_depth");
+      expect_eq(part_tok[n].bg_rate, (v[3] ^ v[4]) & SVR_PART_TOKEN_RATE_MASK, "bg_rate");
+      expect_eq(part_tok[n].bg_depth, (v[3] ^ v[4]) >> SVR_PART_TOKEN_DEPTH_SHIFT, "bg_depth");
+    end
+    rd_expect(SVR_ERR_COUNT, 0, "ERR_COUNT after the partition pool writes");
+    for (int n = 0; n < NumPart; n++) begin
+      wr(svr_part_addr(n, SVR_PART_FRAME_QUOTA), 0);
+      wr(svr_part_addr(n, SVR_PART_RING_SIZE), 0);
+    end
+    frame_avail = '0;
+    chunk_avail = '0;
+
+    value = $urandom;
+    wr(SVR_FRAME_POOL_BASE, value);
+    wr(SVR_FRAME_POOL_LIMIT, ~value);
+    wr(SVR_CHUNK_POOL_BASE, value ^ 32'h1234_5678);
+    wr(SVR_CHUNK_POOL_LIMIT, value ^ 32'h8765_4321);
+    wr(SVR_STACK_BASE, value >> 3);
+    wr(SVR_STACK_SIZE, value >> 5);
+    wr(SVR_TIER_SAMPLE, value >> 9);
+    wr(SVR_TIER_PROMOTE, value >> 13);
+    expect_eq(pool_cfg.frame_base, value & SVR_FRAME_MASK, "frame_base");
+    expect_eq(pool_cfg.frame_limit, ~value & SVR_FRAME_MASK, "frame_limit");
+    expect_eq(pool_cfg.chunk_base, (value ^ 32'h1234_5678) & SVR_CHUNK_MASK, "chunk_base");
+    expect_eq(pool_cfg.chunk_limit, (value ^ 32'h8765_4321) & SVR_CHUNK_MASK, "chunk_limit");
+    expect_eq(pool_cfg.stack_base, (value >> 3) & SVR_FRAME_MASK, "stack_base");
+    expect_eq(pool_cfg.stack_shift, (value >> 5) & SVR_STACK_SIZE_MASK, "stack_shift");
+    expect_eq(pool_cfg.sample, (value >> 9) & SVR_TIER_MASK, "sample");
+    expect_eq(pool_cfg.promote, (value >> 13) & SVR_TIER_MASK, "promote");
+
     value = $urandom;
     wr(SVR_MSCH_MAP, value);
     wr(SVR_MSCH_WQ, ~value);
@@ -1172,6 +1742,7 @@ module tb_csr;
   longint unsigned rd_lines_model[NumPart];
   longint unsigned wr_lines_model[NumPart];
   longint unsigned bytes_model[NumPart];
+  longint unsigned bg_model[NumPart];
   bit events_on = 1'b0;
   bit manual_beat = 1'b0;
   logic [PartW-1:0] manual_part = '0;
@@ -1185,6 +1756,7 @@ module tb_csr;
       beat_write  <= 1'($urandom);
       beat_narrow <= 1'($urandom);
       beat_part   <= PartW'($urandom);
+      beat_prio   <= svr_prio_e'($urandom_range(0, 3));
     end else begin
       disp_valid  <= 1'b0;
       beat_valid  <= manual_beat;
@@ -1199,6 +1771,7 @@ module tb_csr;
       if (disp_valid && disp_op == LopRead) rd_lines_model[disp_part]++;
       if (disp_valid && disp_op == LopWrite) wr_lines_model[disp_part]++;
       if (beat_valid) bytes_model[beat_part] += beat_narrow ? 32 : 64;
+      if (beat_valid && beat_prio == PrioBg) bg_model[beat_part]++;
     end
   end
 
@@ -1212,9 +1785,12 @@ module tb_csr;
                 "%s BYTES_LO[%0d]", what, n));
       rd_expect(svr_cnt_addr(n, SVR_CNT_BYTES_HI), int'(bytes_model[n] >> 32), $sformatf(
                 "%s BYTES_HI[%0d]", what, n));
-      rd_expect(svr_cnt_addr(n, SVR_CNT_BG_LINES), 0, "BG_LINES");
-      rd_expect(svr_cnt_addr(n, SVR_CNT_FRAMES), 0, "FRAMES");
-      rd_expect(svr_cnt_addr(n, SVR_CNT_CHUNKS), 0, "CHUNKS");
+      rd_expect(svr_cnt_addr(n, SVR_CNT_BG_LINES), int'(bg_model[n] & 32'hFFFF_FFFF), $sformatf(
+                "%s BG_LINES[%0d]", what, n));
+      rd_expect(svr_cnt_addr(n, SVR_CNT_FRAMES), int'(used_frames[n]), $sformatf(
+                "%s FRAMES[%0d]", what, n));
+      rd_expect(svr_cnt_addr(n, SVR_CNT_CHUNKS), int'(used_chunks[n]), $sformatf(
+                "%s CHUNKS[%0d]", what, n));
     end
   endtask
 
@@ -1226,6 +1802,12 @@ module tb_csr;
     longint unsigned seed;
 
     phase = "counters";
+    for (int n = 0; n < NumPart; n++) begin
+      used_frames[n] = FrameCntW'($urandom);
+      used_chunks[n] = PoolCntW'($urandom);
+    end
+    used_frames[3] = '1;
+    used_chunks[3] = '1;
     events_on = 1'b1;
     idle(3000);
     events_on = 1'b0;
@@ -1256,6 +1838,9 @@ module tb_csr;
     if (bytes_model[6] < 64'h0000_0003_0000_0000) begin
       fail("BYTES_LO of partition 6 never wrapped");
     end
+    for (int n = 0; n < NumPart; n++) begin
+      if (bg_model[n] == 0) fail($sformatf("no background beat counted for partition %0d", n));
+    end
     check_counters_quiet("after the wrap");
 
     // BYTES_HI returns the high word captured by the BYTES_LO read, even
@@ -1283,8 +1868,11 @@ module tb_csr;
       rd_lines_model[n] = 0;
       wr_lines_model[n] = 0;
       bytes_model[n] = 0;
+      bg_model[n] = 0;
     end
     check_counters_quiet("after CNT_CLEAR");
+    used_frames = '0;
+    used_chunks = '0;
   endtask
 
   // ==========================================================================
@@ -1310,9 +1898,10 @@ module tb_csr;
       rd_lines_model[n] = 0;
       wr_lines_model[n] = 0;
       bytes_model[n] = 0;
+      bg_model[n] = 0;
     end
     @(negedge clk);
-    if (walk_req || region_hold != '0 || apb_pready) begin
+    if (walk_req || region_hold != '0 || apb_pready || push_valid || sync_req || clear_valid) begin
       fail("outputs not cleared in reset");
     end
     @(negedge clk);
@@ -1373,10 +1962,22 @@ module tb_csr;
     beat_part   = '0;
     err_valid   = '0;
     err         = '0;
+    beat_prio   = PrioShare;
+    clear_fail  = 1'b0;
+    push_ready  = 1'b0;
+    push_done   = 1'b0;
+    sync_done   = 1'b0;
+    frame_avail = '0;
+    chunk_avail = '0;
+    pool_count  = '0;
+    pool_lost   = '0;
+    used_frames = '0;
+    used_chunks = '0;
     for (int n = 0; n < NumPart; n++) begin
       rd_lines_model[n] = 0;
       wr_lines_model[n] = 0;
       bytes_model[n] = 0;
+      bg_model[n] = 0;
     end
 
     check_headers();
@@ -1392,6 +1993,7 @@ module tb_csr;
     check_error_log();
     check_commit();
     check_commands();
+    check_refusals();
     check_config_outputs();
     check_counters();
     check_reset();

@@ -25,11 +25,16 @@ module svr_csr
     output logic                irq_o,
 
     // configuration
-    output svr_region_t   [NumRegion-1:0] csr_region_o,
-    output logic          [NumRegion-1:0] csr_hif_region_hold_o,
-    input  logic          [NumRegion-1:0] hif_csr_region_busy_i,
-    output svr_part_cfg_t [  NumPart-1:0] csr_part_o,
-    output svr_msch_cfg_t                 csr_msch_cfg_o,
+    output svr_region_t    [NumRegion-1:0] csr_region_o,
+    output logic           [NumRegion-1:0] csr_hif_region_hold_o,
+    input  logic           [NumRegion-1:0] hif_csr_region_busy_i,
+    input  logic           [NumRegion-1:0] tier_csr_busy_i,
+    input  logic           [NumRegion-1:0] rpk_csr_busy_i,
+    output svr_part_cfg_t  [  NumPart-1:0] csr_part_o,
+    output svr_part_pool_t [  NumPart-1:0] csr_part_pool_o,
+    output svr_part_tok_t  [  NumPart-1:0] csr_part_tok_o,
+    output svr_msch_cfg_t                  csr_msch_cfg_o,
+    output svr_pool_cfg_t                  csr_pool_o,
 
     // descriptor walk and page clear
     output logic                csr_mdc_walk_req_o,
@@ -41,15 +46,32 @@ module svr_csr
     input  logic                csr_mdc_clear_ready_i,
     output logic [MemLineW-1:0] csr_mdc_clear_line_o,
     input  logic                mdc_csr_clear_done_i,
+    input  logic                mdc_csr_clear_fail_i,
+
+    // allocator commands and status
+    output logic                                     csr_alloc_push_valid_o,
+    input  logic                                     csr_alloc_push_ready_i,
+    output svr_push_t                                csr_alloc_push_o,
+    input  logic                                     alloc_csr_push_done_i,
+    output logic                                     csr_alloc_sync_req_o,
+    input  logic                                     alloc_csr_sync_done_i,
+    input  logic      [FrameCntW-1:0]                alloc_csr_frame_avail_i,
+    input  logic      [ PoolCntW-1:0]                alloc_csr_chunk_avail_i,
+    output logic      [   StackW-1:0]                csr_alloc_sel_o,
+    input  logic      [ PoolCntW-1:0]                alloc_csr_count_i,
+    input  logic      [ PoolCntW-1:0]                alloc_csr_lost_i,
+    input  logic      [  NumPart-1:0][FrameCntW-1:0] alloc_used_frames_i,
+    input  logic      [  NumPart-1:0][ PoolCntW-1:0] alloc_used_chunks_i,
 
     // usage events
-    input logic                 hif_disp_valid_i,
-    input svr_lop_e             hif_disp_op_i,
-    input logic     [PartW-1:0] hif_disp_part_i,
-    input logic                 msch_csr_beat_valid_i,
-    input logic                 msch_csr_beat_write_i,
-    input logic                 msch_csr_beat_narrow_i,
-    input logic     [PartW-1:0] msch_csr_beat_part_i,
+    input logic                  hif_disp_valid_i,
+    input svr_lop_e              hif_disp_op_i,
+    input logic      [PartW-1:0] hif_disp_part_i,
+    input logic                  msch_csr_beat_valid_i,
+    input logic                  msch_csr_beat_write_i,
+    input logic                  msch_csr_beat_narrow_i,
+    input logic      [PartW-1:0] msch_csr_beat_part_i,
+    input svr_prio_e             msch_csr_beat_prio_i,
 
     // error reports
     input logic     [NumErrSrc-1:0] err_valid_i,
@@ -59,6 +81,7 @@ module svr_csr
   localparam int unsigned TierW = 4;
   localparam int unsigned FrameW = MemFrameW;
   localparam int unsigned ChunkW = ChunkPtrW;
+  localparam int unsigned ShiftW = 5;
 
   // access
   logic ready_q;
@@ -98,6 +121,9 @@ module svr_csr
   logic [ChunkW-1:0] chunk_pool_base_q;
   logic [ChunkW-1:0] chunk_pool_limit_q;
   logic [FrameW-1:0] stack_base_q;
+  logic [ShiftW-1:0] stack_size_q;
+  logic [StackW-1:0] pool_sel_q;
+  logic pool_sel_valid;
 
   // unit links
   logic [StatusW-1:0] status;
@@ -106,6 +132,12 @@ module svr_csr
   logic irq_commit_done;
   logic irq_flush_done;
   logic irq_clear_done;
+  logic irq_free_done;
+  logic irq_sync_done;
+  logic [1:0] seq_err_valid;
+  svr_err_t [1:0] seq_err;
+  logic part_refuse_valid;
+  svr_err_t part_refuse;
   logic [1:0] cmd_err_valid;
   svr_err_t [1:0] cmd_err;
 
@@ -151,6 +183,8 @@ module svr_csr
   assign irq_set[IrqCommitDone] = irq_commit_done;
   assign irq_set[IrqFlushDone] = irq_flush_done;
   assign irq_set[IrqClearDone] = irq_clear_done;
+  assign irq_set[IrqFreeDone] = irq_free_done;
+  assign irq_set[IrqSyncDone] = irq_sync_done;
 
   assign irq_clear = (wr_en && addr == OffIrqStatus) ? IrqW'(apb_pwdata_i & wr_mask) : '0;
 
@@ -182,6 +216,8 @@ module svr_csr
       chunk_pool_base_q  <= '0;
       chunk_pool_limit_q <= '0;
       stack_base_q       <= '0;
+      stack_size_q       <= '0;
+      pool_sel_q         <= '0;
     end else if (wr_en) begin
       unique case (addr)
         OffIrqEnable: irq_enable_q <= IrqW'(masked_write(32'(irq_enable_q), apb_pwdata_i, wr_mask));
@@ -202,6 +238,9 @@ module svr_csr
         chunk_pool_limit_q <= ChunkW'(masked_write(32'(chunk_pool_limit_q), apb_pwdata_i, wr_mask));
         OffStackBase:
         stack_base_q <= FrameW'(masked_write(32'(stack_base_q), apb_pwdata_i, wr_mask));
+        OffStackSize:
+        stack_size_q <= ShiftW'(masked_write(32'(stack_size_q), apb_pwdata_i, wr_mask));
+        OffPoolSel: pool_sel_q <= StackW'(masked_write(32'(pool_sel_q), apb_pwdata_i, wr_mask));
         default: ;
       endcase
     end
@@ -214,6 +253,19 @@ module svr_csr
   assign csr_msch_cfg_o.wq_low   = msch_wq_q[14:8];
   assign csr_msch_cfg_o.run_max  = msch_run_q[3:0];
   assign csr_msch_cfg_o.age_max  = msch_run_q[25:16];
+
+  assign csr_pool_o.frame_base   = frame_pool_base_q;
+  assign csr_pool_o.frame_limit  = frame_pool_limit_q;
+  assign csr_pool_o.chunk_base   = chunk_pool_base_q;
+  assign csr_pool_o.chunk_limit  = chunk_pool_limit_q;
+  assign csr_pool_o.stack_base   = stack_base_q;
+  assign csr_pool_o.stack_shift  = stack_size_q;
+  assign csr_pool_o.sample       = tier_sample_q;
+  assign csr_pool_o.promote      = tier_promote_q;
+
+  // Stack status of an index past the last stack reads as zero
+  assign csr_alloc_sel_o         = pool_sel_q;
+  assign pool_sel_valid          = pool_sel_q < StackW'(NumStack);
 
   always_comb begin
     own_hit  = 1'b1;
@@ -234,6 +286,10 @@ module svr_csr
       OffChunkPoolBase: own_data = 32'(chunk_pool_base_q);
       OffChunkPoolLim:  own_data = 32'(chunk_pool_limit_q);
       OffStackBase:     own_data = 32'(stack_base_q);
+      OffStackSize:     own_data = 32'(stack_size_q);
+      OffPoolSel:       own_data = 32'(pool_sel_q);
+      OffPoolCount:     own_data = pool_sel_valid ? 32'(alloc_csr_count_i) : '0;
+      OffPoolLost:      own_data = pool_sel_valid ? 32'(alloc_csr_lost_i) : '0;
       default:          own_hit = 1'b0;
     endcase
   end
@@ -241,6 +297,13 @@ module svr_csr
   // ==========================================================================
   // Error log
   // ==========================================================================
+  // A refused go and a refused configuration write are both made by one APB
+  // write, so they share a report slot
+  assign cmd_err_valid[0] = seq_err_valid[0];
+  assign cmd_err[0]       = seq_err[0];
+  assign cmd_err_valid[1] = seq_err_valid[1] || part_refuse_valid;
+  assign cmd_err[1]       = seq_err_valid[1] ? seq_err[1] : part_refuse;
+
   svr_csr_err u_err (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -272,6 +335,9 @@ module svr_csr
       .msch_csr_beat_write_i (msch_csr_beat_write_i),
       .msch_csr_beat_narrow_i(msch_csr_beat_narrow_i),
       .msch_csr_beat_part_i  (msch_csr_beat_part_i),
+      .msch_csr_beat_prio_i  (msch_csr_beat_prio_i),
+      .alloc_used_frames_i   (alloc_used_frames_i),
+      .alloc_used_chunks_i   (alloc_used_chunks_i),
       .wr_en_i               (wr_en),
       .wr_addr_i             (addr),
       .wr_data_i             (apb_pwdata_i),
@@ -286,49 +352,68 @@ module svr_csr
   // Partition configuration
   // ==========================================================================
   svr_csr_part u_part (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .wr_en_i   (wr_en),
-      .wr_addr_i (addr),
-      .wr_data_i (apb_pwdata_i),
-      .wr_mask_i (wr_mask),
-      .rd_addr_i (addr),
-      .rd_hit_o  (part_hit),
-      .rd_data_o (part_data),
-      .csr_part_o(csr_part_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .wr_en_i        (wr_en),
+      .wr_addr_i      (addr),
+      .wr_data_i      (apb_pwdata_i),
+      .wr_mask_i      (wr_mask),
+      .rd_addr_i      (addr),
+      .rd_hit_o       (part_hit),
+      .rd_data_o      (part_data),
+      .check_en_i     (capture && apb_pwrite_i),
+      .frame_avail_i  (alloc_csr_frame_avail_i),
+      .chunk_avail_i  (alloc_csr_chunk_avail_i),
+      .refuse_valid_o (part_refuse_valid),
+      .refuse_o       (part_refuse),
+      .csr_part_o     (csr_part_o),
+      .csr_part_pool_o(csr_part_pool_o),
+      .csr_part_tok_o (csr_part_tok_o)
   );
 
   // ==========================================================================
   // Regions and commands
   // ==========================================================================
   svr_csr_cmd u_cmd (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .wr_en_i              (wr_en),
-      .wr_addr_i            (addr),
-      .wr_data_i            (apb_pwdata_i),
-      .wr_mask_i            (wr_mask),
-      .rd_addr_i            (addr),
-      .rd_hit_o             (cmd_hit),
-      .rd_data_o            (cmd_data),
-      .csr_region_o         (csr_region_o),
-      .csr_hif_region_hold_o(csr_hif_region_hold_o),
-      .hif_csr_region_busy_i(hif_csr_region_busy_i),
-      .csr_mdc_walk_req_o   (csr_mdc_walk_req_o),
-      .csr_mdc_walk_inval_o (csr_mdc_walk_inval_o),
-      .csr_mdc_walk_lo_o    (csr_mdc_walk_lo_o),
-      .csr_mdc_walk_hi_o    (csr_mdc_walk_hi_o),
-      .mdc_csr_walk_done_i  (mdc_csr_walk_done_i),
-      .csr_mdc_clear_valid_o(csr_mdc_clear_valid_o),
-      .csr_mdc_clear_ready_i(csr_mdc_clear_ready_i),
-      .csr_mdc_clear_line_o (csr_mdc_clear_line_o),
-      .mdc_csr_clear_done_i (mdc_csr_clear_done_i),
-      .status_o             (status),
-      .irq_commit_done_o    (irq_commit_done),
-      .irq_flush_done_o     (irq_flush_done),
-      .irq_clear_done_o     (irq_clear_done),
-      .cmd_err_valid_o      (cmd_err_valid),
-      .cmd_err_o            (cmd_err)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .wr_en_i               (wr_en),
+      .wr_addr_i             (addr),
+      .wr_data_i             (apb_pwdata_i),
+      .wr_mask_i             (wr_mask),
+      .rd_addr_i             (addr),
+      .rd_hit_o              (cmd_hit),
+      .rd_data_o             (cmd_data),
+      .pool_i                (csr_pool_o),
+      .csr_region_o          (csr_region_o),
+      .csr_hif_region_hold_o (csr_hif_region_hold_o),
+      .hif_csr_region_busy_i (hif_csr_region_busy_i),
+      .tier_csr_busy_i       (tier_csr_busy_i),
+      .rpk_csr_busy_i        (rpk_csr_busy_i),
+      .csr_mdc_walk_req_o    (csr_mdc_walk_req_o),
+      .csr_mdc_walk_inval_o  (csr_mdc_walk_inval_o),
+      .csr_mdc_walk_lo_o     (csr_mdc_walk_lo_o),
+      .csr_mdc_walk_hi_o     (csr_mdc_walk_hi_o),
+      .mdc_csr_walk_done_i   (mdc_csr_walk_done_i),
+      .csr_mdc_clear_valid_o (csr_mdc_clear_valid_o),
+      .csr_mdc_clear_ready_i (csr_mdc_clear_ready_i),
+      .csr_mdc_clear_line_o  (csr_mdc_clear_line_o),
+      .mdc_csr_clear_done_i  (mdc_csr_clear_done_i),
+      .mdc_csr_clear_fail_i  (mdc_csr_clear_fail_i),
+      .csr_alloc_push_valid_o(csr_alloc_push_valid_o),
+      .csr_alloc_push_ready_i(csr_alloc_push_ready_i),
+      .csr_alloc_push_o      (csr_alloc_push_o),
+      .alloc_csr_push_done_i (alloc_csr_push_done_i),
+      .csr_alloc_sync_req_o  (csr_alloc_sync_req_o),
+      .alloc_csr_sync_done_i (alloc_csr_sync_done_i),
+      .status_o              (status),
+      .irq_commit_done_o     (irq_commit_done),
+      .irq_flush_done_o      (irq_flush_done),
+      .irq_clear_done_o      (irq_clear_done),
+      .irq_free_done_o       (irq_free_done),
+      .irq_sync_done_o       (irq_sync_done),
+      .cmd_err_valid_o       (seq_err_valid),
+      .cmd_err_o             (seq_err)
   );
 
 endmodule

@@ -19,6 +19,8 @@ module svr_csr_chk
     input svr_region_t [NumRegion-1:0] csr_region_o,
     input logic        [NumRegion-1:0] csr_hif_region_hold_o,
     input logic        [NumRegion-1:0] hif_csr_region_busy_i,
+    input logic        [NumRegion-1:0] tier_csr_busy_i,
+    input logic        [NumRegion-1:0] rpk_csr_busy_i,
     input logic                        csr_mdc_walk_req_o,
     input logic                        csr_mdc_walk_inval_o,
     input logic        [ MemLineW-1:0] csr_mdc_walk_lo_o,
@@ -27,6 +29,11 @@ module svr_csr_chk
     input logic                        csr_mdc_clear_valid_o,
     input logic                        csr_mdc_clear_ready_i,
     input logic        [ MemLineW-1:0] csr_mdc_clear_line_o,
+    input logic                        csr_alloc_push_valid_o,
+    input logic                        csr_alloc_push_ready_i,
+    input svr_push_t                   csr_alloc_push_o,
+    input logic                        csr_alloc_sync_req_o,
+    input logic                        alloc_csr_sync_done_i,
     input logic        [  StatusW-1:0] status
 );
 
@@ -79,6 +86,26 @@ module svr_csr_chk
       csr_mdc_clear_line_o
   ));
 
+  a_push_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    csr_alloc_push_valid_o && !csr_alloc_push_ready_i |=> csr_alloc_push_valid_o
+        && $stable(
+      csr_alloc_push_o
+  ));
+
+  a_push_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    csr_alloc_push_valid_o |-> csr_alloc_push_o.count != '0
+        && csr_alloc_push_o.list <= ListW'(ListShared));
+
+  a_sync_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    csr_alloc_sync_req_o && !alloc_csr_sync_done_i |=> csr_alloc_sync_req_o);
+
+  a_sync_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    csr_alloc_sync_req_o && alloc_csr_sync_done_i |=> !csr_alloc_sync_req_o);
+
   // ==========================================================================
   // Command sequencer
   // ==========================================================================
@@ -100,6 +127,14 @@ module svr_csr_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     csr_mdc_clear_valid_o |-> status[StatusClear]);
 
+  a_push_in_command :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    csr_alloc_push_valid_o |-> status[StatusFree]);
+
+  a_sync_in_command :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    csr_alloc_sync_req_o |-> status[StatusSync]);
+
   // ==========================================================================
   // Region table
   // ==========================================================================
@@ -108,7 +143,7 @@ module svr_csr_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       csr_region_o[n].en |-> csr_region_o[n].limit >= csr_region_o[n].base
           && csr_region_o[n].limit - csr_region_o[n].base <= MaxSpan
-          && csr_region_o[n].mode inside {ModeBypass, ModeCip});
+          && csr_region_o[n].mode != ModeRsvd);
 
     a_entry_changes_under_hold :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
@@ -116,32 +151,39 @@ module svr_csr_chk
     ) |-> $past(
         csr_hif_region_hold_o[n]
     ) && !$past(
-        hif_csr_region_busy_i[n]
+        hif_csr_region_busy_i[n] || tier_csr_busy_i[n] || rpk_csr_busy_i[n]
     ));
   end
 
 endmodule
 
 bind svr_csr svr_csr_chk u_svr_csr_chk (
-    .clk_i                (clk_i),
-    .rst_ni               (rst_ni),
-    .apb_psel_i           (apb_psel_i),
-    .apb_penable_i        (apb_penable_i),
-    .apb_pwrite_i         (apb_pwrite_i),
-    .apb_paddr_i          (apb_paddr_i),
-    .apb_pwdata_i         (apb_pwdata_i),
-    .apb_pready_o         (apb_pready_o),
-    .apb_pslverr_o        (apb_pslverr_o),
-    .csr_region_o         (csr_region_o),
-    .csr_hif_region_hold_o(csr_hif_region_hold_o),
-    .hif_csr_region_busy_i(hif_csr_region_busy_i),
-    .csr_mdc_walk_req_o   (csr_mdc_walk_req_o),
-    .csr_mdc_walk_inval_o (csr_mdc_walk_inval_o),
-    .csr_mdc_walk_lo_o    (csr_mdc_walk_lo_o),
-    .csr_mdc_walk_hi_o    (csr_mdc_walk_hi_o),
-    .mdc_csr_walk_done_i  (mdc_csr_walk_done_i),
-    .csr_mdc_clear_valid_o(csr_mdc_clear_valid_o),
-    .csr_mdc_clear_ready_i(csr_mdc_clear_ready_i),
-    .csr_mdc_clear_line_o (csr_mdc_clear_line_o),
-    .status               (status)
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .apb_psel_i            (apb_psel_i),
+    .apb_penable_i         (apb_penable_i),
+    .apb_pwrite_i          (apb_pwrite_i),
+    .apb_paddr_i           (apb_paddr_i),
+    .apb_pwdata_i          (apb_pwdata_i),
+    .apb_pready_o          (apb_pready_o),
+    .apb_pslverr_o         (apb_pslverr_o),
+    .csr_region_o          (csr_region_o),
+    .csr_hif_region_hold_o (csr_hif_region_hold_o),
+    .hif_csr_region_busy_i (hif_csr_region_busy_i),
+    .tier_csr_busy_i       (tier_csr_busy_i),
+    .rpk_csr_busy_i        (rpk_csr_busy_i),
+    .csr_mdc_walk_req_o    (csr_mdc_walk_req_o),
+    .csr_mdc_walk_inval_o  (csr_mdc_walk_inval_o),
+    .csr_mdc_walk_lo_o     (csr_mdc_walk_lo_o),
+    .csr_mdc_walk_hi_o     (csr_mdc_walk_hi_o),
+    .mdc_csr_walk_done_i   (mdc_csr_walk_done_i),
+    .csr_mdc_clear_valid_o (csr_mdc_clear_valid_o),
+    .csr_mdc_clear_ready_i (csr_mdc_clear_ready_i),
+    .csr_mdc_clear_line_o  (csr_mdc_clear_line_o),
+    .csr_alloc_push_valid_o(csr_alloc_push_valid_o),
+    .csr_alloc_push_ready_i(csr_alloc_push_ready_i),
+    .csr_alloc_push_o      (csr_alloc_push_o),
+    .csr_alloc_sync_req_o  (csr_alloc_sync_req_o),
+    .alloc_csr_sync_done_i (alloc_csr_sync_done_i),
+    .status                (status)
 );

@@ -1,5 +1,5 @@
 // ============================================================================
-// svr_csr_cmd.sv : region table, commit, flush and page clear
+// svr_csr_cmd.sv : region table and command sequencer
 // ============================================================================
 
 module svr_csr_cmd
@@ -18,10 +18,17 @@ module svr_csr_cmd
     output logic      rd_hit_o,
     output csr_data_t rd_data_o,
 
+    // pool bounds for the free-range checks
+    /* verilator lint_off UNUSEDSIGNAL */  // only the pool bounds are checked here
+    input svr_pool_cfg_t pool_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // region table and hold
     output svr_region_t [NumRegion-1:0] csr_region_o,
     output logic        [NumRegion-1:0] csr_hif_region_hold_o,
     input  logic        [NumRegion-1:0] hif_csr_region_busy_i,
+    input  logic        [NumRegion-1:0] tier_csr_busy_i,
+    input  logic        [NumRegion-1:0] rpk_csr_busy_i,
 
     // descriptor walk and page clear
     output logic                csr_mdc_walk_req_o,
@@ -33,12 +40,23 @@ module svr_csr_cmd
     input  logic                csr_mdc_clear_ready_i,
     output logic [MemLineW-1:0] csr_mdc_clear_line_o,
     input  logic                mdc_csr_clear_done_i,
+    input  logic                mdc_csr_clear_fail_i,
+
+    // free-range push and pool sync
+    output logic      csr_alloc_push_valid_o,
+    input  logic      csr_alloc_push_ready_i,
+    output svr_push_t csr_alloc_push_o,
+    input  logic      alloc_csr_push_done_i,
+    output logic      csr_alloc_sync_req_o,
+    input  logic      alloc_csr_sync_done_i,
 
     // status, interrupt causes and command errors
     output logic     [StatusW-1:0] status_o,
     output logic                   irq_commit_done_o,
     output logic                   irq_flush_done_o,
     output logic                   irq_clear_done_o,
+    output logic                   irq_free_done_o,
+    output logic                   irq_sync_done_o,
     output logic     [        1:0] cmd_err_valid_o,
     output svr_err_t [        1:0] cmd_err_o
 );
@@ -54,13 +72,17 @@ module svr_csr_cmd
     CmdClearSpan,
     CmdClearCheck,
     CmdClearReq,
-    CmdClearWait
+    CmdClearWait,
+    CmdFreeReq,
+    CmdFreeWait,
+    CmdSync
   } cmd_state_e;
 
   localparam int unsigned FrameW = MemFrameW;
   localparam int unsigned BaseLoW = 32;
   localparam int unsigned BaseHiW = HostPageW - BaseLoW;
   localparam int unsigned FreeW = ChunkPtrW;
+  localparam logic [ListW-1:0] ListLast = ListW'(ListShared);
   localparam int unsigned TableSelLsb = RgnStrideW;
   localparam int unsigned TableLsb = RgnStrideW + RegionW;
 
@@ -101,13 +123,26 @@ module svr_csr_cmd
   logic [MemLineW-1:0] walk_hi_q;
   logic clear_valid_q;
   logic [MemLineW-1:0] clear_line_q;
+  logic push_valid_q;
+  svr_push_t push_q;
+  logic sync_req_q;
+  logic frame_range_ok_q;
+  logic chunk_range_ok_q;
 
   csr_data_t wr_field;
   logic commit_go;
   logic flush_go;
   logic clear_go;
   logic free_go;
+  logic sync_go;
   logic any_go;
+  logic [FreeW:0] free_last;
+  logic free_list_ok;
+  logic free_range_ok;
+  logic free_refused;
+  logic region_busy;
+  logic clear_end;
+  logic clear_fail;
   svr_region_t staged;
   /* verilator lint_off UNUSEDSIGNAL */  // the checks need no frame base
   svr_region_t table_entry;
@@ -135,7 +170,8 @@ module svr_csr_cmd
   assign flush_go  = wr_en_i && wr_addr_i == OffCmdFlush && wr_field[0];
   assign clear_go  = wr_en_i && wr_addr_i == OffCmdClearGo && wr_field[GoBit];
   assign free_go   = wr_en_i && wr_addr_i == OffCmdFreeGo && wr_field[GoBit];
-  assign any_go    = commit_go || flush_go || clear_go || free_go;
+  assign sync_go   = wr_en_i && wr_addr_i == OffCmdPoolSync && wr_field[0];
+  assign any_go    = commit_go || flush_go || clear_go || free_go || sync_go;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -191,6 +227,29 @@ module svr_csr_cmd
   assign staged.desc_base = stage_desc_q;
 
   // ==========================================================================
+  // Free-range checks
+  // ==========================================================================
+  // The range bounds are compared a cycle ahead from registers only, which
+  // is soon enough because an APB write takes two cycles
+  assign free_last = {1'b0, free_base_q} + {1'b0, free_count_q} - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_range_ok_q <= 1'b0;
+      chunk_range_ok_q <= 1'b0;
+    end else begin
+      frame_range_ok_q <= free_count_q != '0 && free_base_q >= FreeW'(pool_i.frame_base)
+                          && free_last <= (FreeW + 1)'(pool_i.frame_limit);
+      chunk_range_ok_q <= free_count_q != '0 && free_base_q >= pool_i.chunk_base
+                          && free_last <= (FreeW + 1)'(pool_i.chunk_limit);
+    end
+  end
+
+  assign free_list_ok = wr_field[ListW-1:0] <= ListLast;
+  assign free_range_ok = wr_field[FreeChunkBit] ? chunk_range_ok_q : frame_range_ok_q;
+  assign free_refused = free_go && (state_q != CmdIdle || !free_list_ok || !free_range_ok);
+
+  // ==========================================================================
   // Entry checks
   // ==========================================================================
   // Both spans carry a borrow bit on top, set when limit is below base
@@ -200,15 +259,24 @@ module svr_csr_cmd
   assign table_desc_line = {table_entry.desc_base, {LineOffW{1'b0}}};
 
   assign new_invalid = pending_q.en && (new_span_q[SpanW-1] || |new_span_q[HostPageW-1:PageIdxW]
-                       || !(pending_q.mode inside {ModeBypass, ModeCip}));
+                       || pending_q.mode == ModeRsvd);
 
-  assign clear_invalid = !table_entry.en || table_entry.mode != ModeCip
+  assign clear_invalid = !table_entry.en || !(table_entry.mode inside {ModeCip, ModeTiered})
                          || old_span_q[SpanW-1] || HostPageW'(page_q) > old_span_q[HostPageW-1:0];
 
-  assign check_err = (state_q == CmdCommitCheck && new_invalid)
-                     || (state_q == CmdClearCheck && clear_invalid);
+  // A clear that could not be applied ends the command as refused
+  assign clear_end  = (state_q == CmdClearWait || (state_q == CmdClearReq && csr_mdc_clear_ready_i))
+                      && (mdc_csr_clear_done_i || mdc_csr_clear_fail_i);
+  assign clear_fail = clear_end && mdc_csr_clear_fail_i;
 
-  assign write_entry = (state_q == CmdDrain && !hif_csr_region_busy_i[entry_q] && !old_managed_q)
+  assign check_err = (state_q == CmdCommitCheck && new_invalid)
+                     || (state_q == CmdClearCheck && clear_invalid) || clear_fail;
+
+  // Host port and both copy engines must be done with the region
+  assign region_busy = hif_csr_region_busy_i[entry_q] || tier_csr_busy_i[entry_q]
+                       || rpk_csr_busy_i[entry_q];
+
+  assign write_entry = (state_q == CmdDrain && !region_busy && !old_managed_q)
                        || (state_q == CmdCommitWalk && mdc_csr_walk_done_i);
 
   // ==========================================================================
@@ -230,6 +298,9 @@ module svr_csr_cmd
       walk_hi_q     <= '0;
       clear_valid_q <= 1'b0;
       clear_line_q  <= '0;
+      push_valid_q  <= 1'b0;
+      push_q        <= '0;
+      sync_req_q    <= 1'b0;
     end else begin
       unique case (state_q)
         CmdIdle: begin
@@ -247,6 +318,16 @@ module svr_csr_cmd
             entry_q <= wr_field[RegionW-1:0];
             page_q  <= clear_page_q;
             state_q <= CmdClearSpan;
+          end else if (free_go && !free_refused) begin
+            push_valid_q <= 1'b1;
+            push_q.chunk <= wr_field[FreeChunkBit];
+            push_q.list  <= wr_field[ListW-1:0];
+            push_q.base  <= free_base_q;
+            push_q.count <= free_count_q;
+            state_q      <= CmdFreeReq;
+          end else if (sync_go) begin
+            sync_req_q <= 1'b1;
+            state_q    <= CmdSync;
           end
         end
 
@@ -261,7 +342,7 @@ module svr_csr_cmd
             state_q <= CmdIdle;
           end else begin
             hold_q[entry_q] <= 1'b1;
-            old_managed_q   <= table_entry.en && table_entry.mode == ModeCip;
+            old_managed_q   <= table_entry.en && table_entry.mode inside {ModeCip, ModeTiered};
             walk_lo_q       <= table_desc_line;
             walk_hi_q       <= table_desc_line + old_span_q[MemLineW-1:0];
             walk_inval_q    <= 1'b1;
@@ -270,7 +351,7 @@ module svr_csr_cmd
         end
         CmdHold: state_q <= CmdDrain;
         CmdDrain: begin
-          if (!hif_csr_region_busy_i[entry_q]) begin
+          if (!region_busy) begin
             if (old_managed_q) begin
               walk_req_q <= 1'b1;
               state_q    <= CmdCommitWalk;
@@ -313,12 +394,33 @@ module svr_csr_cmd
         CmdClearReq: begin
           if (csr_mdc_clear_ready_i) begin
             clear_valid_q <= 1'b0;
-            state_q       <= mdc_csr_clear_done_i ? CmdIdle : CmdClearWait;
+            state_q       <= clear_end ? CmdIdle : CmdClearWait;
           end
         end
         CmdClearWait: begin
-          if (mdc_csr_clear_done_i) begin
+          if (clear_end) begin
             state_q <= CmdIdle;
+          end
+        end
+
+        // free-range push
+        CmdFreeReq: begin
+          if (csr_alloc_push_ready_i) begin
+            push_valid_q <= 1'b0;
+            state_q      <= alloc_csr_push_done_i ? CmdIdle : CmdFreeWait;
+          end
+        end
+        CmdFreeWait: begin
+          if (alloc_csr_push_done_i) begin
+            state_q <= CmdIdle;
+          end
+        end
+
+        // pool sync
+        CmdSync: begin
+          if (alloc_csr_sync_done_i) begin
+            sync_req_q <= 1'b0;
+            state_q    <= CmdIdle;
           end
         end
         default: state_q <= CmdIdle;
@@ -345,6 +447,9 @@ module svr_csr_cmd
   assign csr_mdc_walk_hi_o = walk_hi_q;
   assign csr_mdc_clear_valid_o = clear_valid_q;
   assign csr_mdc_clear_line_o = clear_line_q;
+  assign csr_alloc_push_valid_o = push_valid_q;
+  assign csr_alloc_push_o = push_q;
+  assign csr_alloc_sync_req_o = sync_req_q;
 
   // ==========================================================================
   // Status, completion and errors
@@ -354,14 +459,19 @@ module svr_csr_cmd
   assign status_o[StatusWalk] = state_q == CmdFlushWalk;
   assign status_o[StatusClear]  = state_q inside {CmdClearSpan, CmdClearCheck, CmdClearReq,
                                                   CmdClearWait};
+  assign status_o[StatusFree] = state_q inside {CmdFreeReq, CmdFreeWait};
+  assign status_o[StatusSync] = state_q == CmdSync;
 
   assign irq_commit_done_o = write_entry;
   assign irq_flush_done_o = state_q == CmdFlushWalk && mdc_csr_walk_done_i;
-  assign irq_clear_done_o = mdc_csr_clear_done_i && (state_q == CmdClearWait
-                            || (state_q == CmdClearReq && csr_mdc_clear_ready_i));
+  assign irq_clear_done_o = clear_end && !clear_fail;
+  assign irq_free_done_o = alloc_csr_push_done_i && (state_q == CmdFreeWait
+                           || (state_q == CmdFreeReq && csr_alloc_push_ready_i));
+  assign irq_sync_done_o = state_q == CmdSync && alloc_csr_sync_done_i;
 
   // A refused check is reported when it is made, and a go that finds the
-  // sequencer busy, or any free-range go, in the cycle of its write
+  // sequencer busy, or a free-range go that fails its checks, in the cycle
+  // of its write
   always_comb begin
     go_addr = OffRgnCommit;
     if (flush_go) begin
@@ -370,6 +480,8 @@ module svr_csr_cmd
       go_addr = OffCmdClearGo;
     end else if (free_go) begin
       go_addr = OffCmdFreeGo;
+    end else if (sync_go) begin
+      go_addr = OffCmdPoolSync;
     end
   end
 
@@ -379,8 +491,11 @@ module svr_csr_cmd
     cmd_err_o[0].part   = '0;
     cmd_err_o[0].region = entry_q;
     cmd_err_o[0].addr   = HostAddrW'(state_q == CmdClearCheck ? OffCmdClearGo : OffRgnCommit);
+    if (clear_fail) begin
+      cmd_err_o[0].addr = HostAddrW'(OffCmdClearGo);
+    end
 
-    cmd_err_valid_o[1]  = any_go && (state_q != CmdIdle || free_go);
+    cmd_err_valid_o[1]  = (any_go && state_q != CmdIdle) || free_refused;
     cmd_err_o[1].code   = ErrCmd;
     cmd_err_o[1].part   = '0;
     cmd_err_o[1].region = (commit_go || clear_go) ? wr_field[RegionW-1:0] : '0;
@@ -421,7 +536,7 @@ module svr_csr_cmd
         OffCmdClearPage: rd_data_o = 32'(clear_page_q);
         OffCmdFreeBase: rd_data_o = 32'(free_base_q);
         OffCmdFreeCount: rd_data_o = 32'(free_count_q);
-        OffRgnCommit, OffCmdFlush, OffCmdClearGo, OffCmdFreeGo: rd_data_o = '0;
+        OffRgnCommit, OffCmdFlush, OffCmdClearGo, OffCmdFreeGo, OffCmdPoolSync: rd_data_o = '0;
         default: rd_hit_o = 1'b0;
       endcase
     end

@@ -10,15 +10,20 @@ module svr_csr_cnt
     input logic rst_ni,
 
     // events
-    input logic                 hif_disp_valid_i,
-    input svr_lop_e             hif_disp_op_i,
-    input logic     [PartW-1:0] hif_disp_part_i,
-    input logic                 msch_csr_beat_valid_i,
+    input logic                  hif_disp_valid_i,
+    input svr_lop_e              hif_disp_op_i,
+    input logic      [PartW-1:0] hif_disp_part_i,
+    input logic                  msch_csr_beat_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // reads and writes count alike
-    input logic                 msch_csr_beat_write_i,
+    input logic                  msch_csr_beat_write_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                 msch_csr_beat_narrow_i,
-    input logic     [PartW-1:0] msch_csr_beat_part_i,
+    input logic                  msch_csr_beat_narrow_i,
+    input logic      [PartW-1:0] msch_csr_beat_part_i,
+    input svr_prio_e             msch_csr_beat_prio_i,
+
+    // allocator use
+    input logic [NumPart-1:0][FrameCntW-1:0] alloc_used_frames_i,
+    input logic [NumPart-1:0][ PoolCntW-1:0] alloc_used_chunks_i,
 
     // register access
     input  logic      wr_en_i,
@@ -45,10 +50,12 @@ module svr_csr_cnt
   logic [NumPart-1:0] rd_event;
   logic [NumPart-1:0] wr_event;
   logic [NumPart-1:0] beat_event;
+  logic [NumPart-1:0] bg_event;
   logic [1:0] beat_units;
 
   line_cnt_t [NumPart-1:0] rd_lines_q;
   line_cnt_t [NumPart-1:0] wr_lines_q;
+  line_cnt_t [NumPart-1:0] bg_lines_q;
   unit_cnt_t [NumPart-1:0] units_q;
   csr_data_t [NumPart-1:0] bytes_hi_q;
 
@@ -67,6 +74,7 @@ module svr_csr_cnt
       rd_event[p]   = hif_disp_valid_i && hif_disp_op_i == LopRead && hif_disp_part_i == PartW'(p);
       wr_event[p]   = hif_disp_valid_i && hif_disp_op_i == LopWrite && hif_disp_part_i == PartW'(p);
       beat_event[p] = msch_csr_beat_valid_i && msch_csr_beat_part_i == PartW'(p);
+      bg_event[p]   = beat_event[p] && msch_csr_beat_prio_i == PrioBg;
     end
   end
 
@@ -81,10 +89,12 @@ module svr_csr_cnt
       if (!rst_ni) begin
         rd_lines_q[p] <= '0;
         wr_lines_q[p] <= '0;
+        bg_lines_q[p] <= '0;
         units_q[p]    <= '0;
       end else if (clear) begin
         rd_lines_q[p] <= '0;
         wr_lines_q[p] <= '0;
+        bg_lines_q[p] <= '0;
         units_q[p]    <= '0;
       end else begin
         if (rd_event[p]) begin
@@ -95,6 +105,9 @@ module svr_csr_cnt
         end
         if (beat_event[p]) begin
           units_q[p] <= units_q[p] + UnitsW'(beat_units);
+        end
+        if (bg_event[p]) begin
+          bg_lines_q[p] <= bg_lines_q[p] + 1'b1;
         end
       end
     end
@@ -118,6 +131,9 @@ module svr_csr_cnt
         CntWrLines: rd_data_o = wr_lines_q[rd_part];
         CntBytesLo: rd_data_o = rd_bytes[31:0];
         CntBytesHi: rd_data_o = bytes_hi_q[rd_part];
+        CntBgLines: rd_data_o = bg_lines_q[rd_part];
+        CntFrames:  rd_data_o = 32'(alloc_used_frames_i[rd_part]);
+        CntChunks:  rd_data_o = 32'(alloc_used_chunks_i[rd_part]);
         default:    rd_data_o = '0;
       endcase
     end

@@ -20,13 +20,26 @@ module svr_csr_part
     output logic      rd_hit_o,
     output csr_data_t rd_data_o,
 
-    output svr_part_cfg_t [NumPart-1:0] csr_part_o
+    // write checks, made in the setup phase
+    input logic                 check_en_i,
+    input logic [FrameCntW-1:0] frame_avail_i,
+    input logic [ PoolCntW-1:0] chunk_avail_i,
+
+    // refused writes
+    output logic     refuse_valid_o,
+    output svr_err_t refuse_o,
+
+    output svr_part_cfg_t  [NumPart-1:0] csr_part_o,
+    output svr_part_pool_t [NumPart-1:0] csr_part_pool_o,
+    output svr_part_tok_t  [NumPart-1:0] csr_part_tok_o
 );
 
   typedef csr_data_t [PartRegs-1:0] part_regs_t;
 
   // Writable bits of each register
   localparam part_regs_t FieldMask = '{
+      PartRingSize: 32'h00FF_FFFF,
+      PartRingBase: 32'h00FF_FFFF,
       PartFrameLow: 32'h00FF_FFFF,
       PartFrameHigh: 32'h00FF_FFFF,
       PartChunkRsv: 32'h07FF_FFFF,
@@ -52,15 +65,25 @@ module svr_csr_part
 
   localparam int unsigned PartSelLsb = PartStrideW;
   localparam int unsigned BlockLsb = PartStrideW + PartW;
+  localparam int unsigned FrameW = MemFrameW;
+  localparam int unsigned ChunkW = ChunkPtrW;
 
   part_regs_t [NumPart-1:0] regs_q;
 
-  logic wr_in_range;
-  logic [PartW-1:0] wr_part;
-  part_reg_e wr_reg;
-  logic rd_in_range;
-  logic [PartW-1:0] rd_part;
-  part_reg_e rd_reg;
+  logic                     check_in_range;
+  csr_data_t                check_old;
+  csr_data_t                check_new;
+  logic       [FrameCntW:0] frame_room;
+  logic       [ PoolCntW:0] chunk_room;
+  logic                     check_refuse;
+  logic                     refuse_q;
+
+  logic                     wr_in_range;
+  logic       [  PartW-1:0] wr_part;
+  part_reg_e                wr_reg;
+  logic                     rd_in_range;
+  logic       [  PartW-1:0] rd_part;
+  part_reg_e                rd_reg;
 
   // ==========================================================================
   // Address decode
@@ -76,6 +99,43 @@ module svr_csr_part
                        && rd_addr_i[1:0] == 2'b00 && int'(rd_reg) < PartRegs;
 
   // ==========================================================================
+  // Write checks
+  // ==========================================================================
+  // The checks are made in the setup phase, from the address and data that
+  // the access phase will write, so the access phase only applies the result.
+  // A raised reservation is checked against the free shared capacity of that
+  // cycle.
+  assign check_in_range = check_en_i && rd_in_range;
+  assign check_old = regs_q[rd_part][rd_reg];
+  assign check_new = masked_write(check_old, wr_data_i, wr_mask_i & FieldMask[rd_reg]);
+  assign frame_room = (FrameCntW + 1)'(check_old[FrameW-1:0]) + (FrameCntW + 1)'(frame_avail_i);
+  assign chunk_room = (PoolCntW + 1)'(check_old[ChunkW-1:0]) + (PoolCntW + 1)'(chunk_avail_i);
+
+  always_comb begin
+    unique case (rd_reg)
+      PartFrameRsv:   check_refuse = (FrameCntW + 1)'(check_new[FrameW-1:0]) > frame_room;
+      PartChunkRsv:   check_refuse = (PoolCntW + 1)'(check_new[ChunkW-1:0]) > chunk_room;
+      PartFrameQuota: check_refuse = check_new > regs_q[rd_part][PartRingSize];
+      PartRingSize:   check_refuse = check_new < regs_q[rd_part][PartFrameQuota];
+      default:        check_refuse = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refuse_q <= 1'b0;
+    end else if (check_en_i) begin
+      refuse_q <= check_in_range && check_refuse;
+    end
+  end
+
+  assign refuse_valid_o  = wr_in_range && refuse_q;
+  assign refuse_o.code   = ErrCmd;
+  assign refuse_o.part   = wr_part;
+  assign refuse_o.region = '0;
+  assign refuse_o.addr   = HostAddrW'(wr_addr_i);
+
+  // ==========================================================================
   // Registers
   // ==========================================================================
   for (genvar p = 0; p < NumPart; p++) begin : g_part
@@ -83,19 +143,34 @@ module svr_csr_part
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           regs_q[p][r] <= ResetValue[r];
-        end else if (wr_in_range && wr_part == PartW'(p) && wr_reg == part_reg_e'(r)) begin
+        end else if (wr_in_range && !refuse_q && wr_part == PartW'(p)
+                     && wr_reg == part_reg_e'(r)) begin
           regs_q[p][r] <= masked_write(regs_q[p][r], wr_data_i, wr_mask_i & FieldMask[r]);
         end
       end
     end
 
-    assign csr_part_o[p].hard     = regs_q[p][PartMode][0];
-    assign csr_part_o[p].rd_min   = regs_q[p][PartRdTrk][RdTrkW:0];
-    assign csr_part_o[p].rd_max   = regs_q[p][PartRdTrk][16+:RdTrkW+1];
-    assign csr_part_o[p].wr_min   = regs_q[p][PartWrTrk][WrTrkW:0];
-    assign csr_part_o[p].wr_max   = regs_q[p][PartWrTrk][16+:WrTrkW+1];
-    assign csr_part_o[p].mshr_max = regs_q[p][PartMshr][MshrW:0];
-    assign csr_part_o[p].wq_max   = regs_q[p][PartWq][WrTrkW:0];
+    assign csr_part_o[p].hard             = regs_q[p][PartMode][0];
+    assign csr_part_o[p].rd_min           = regs_q[p][PartRdTrk][RdTrkW:0];
+    assign csr_part_o[p].rd_max           = regs_q[p][PartRdTrk][16+:RdTrkW+1];
+    assign csr_part_o[p].wr_min           = regs_q[p][PartWrTrk][WrTrkW:0];
+    assign csr_part_o[p].wr_max           = regs_q[p][PartWrTrk][16+:WrTrkW+1];
+    assign csr_part_o[p].mshr_max         = regs_q[p][PartMshr][MshrW:0];
+    assign csr_part_o[p].wq_max           = regs_q[p][PartWq][WrTrkW:0];
+
+    assign csr_part_pool_o[p].frame_quota = regs_q[p][PartFrameQuota][FrameW-1:0];
+    assign csr_part_pool_o[p].frame_rsv   = regs_q[p][PartFrameRsv][FrameW-1:0];
+    assign csr_part_pool_o[p].chunk_quota = regs_q[p][PartChunkQuota][ChunkW-1:0];
+    assign csr_part_pool_o[p].chunk_rsv   = regs_q[p][PartChunkRsv][ChunkW-1:0];
+    assign csr_part_pool_o[p].frame_high  = regs_q[p][PartFrameHigh][FrameW-1:0];
+    assign csr_part_pool_o[p].frame_low   = regs_q[p][PartFrameLow][FrameW-1:0];
+    assign csr_part_pool_o[p].ring_base   = regs_q[p][PartRingBase][FrameW-1:0];
+    assign csr_part_pool_o[p].ring_size   = regs_q[p][PartRingSize][FrameW-1:0];
+
+    assign csr_part_tok_o[p].host_rate    = regs_q[p][PartHostToken][15:0];
+    assign csr_part_tok_o[p].host_depth   = regs_q[p][PartHostToken][31:16];
+    assign csr_part_tok_o[p].bg_rate      = regs_q[p][PartBgToken][15:0];
+    assign csr_part_tok_o[p].bg_depth     = regs_q[p][PartBgToken][31:16];
   end
 
   // ==========================================================================

@@ -47,7 +47,7 @@ package svr_csr_pkg;
   // ==========================================================================
   localparam csr_addr_t OffPart = 16'h0400;
   localparam int unsigned PartStrideW = 6;  // 0x40 per partition
-  localparam int unsigned PartRegs = 13;
+  localparam int unsigned PartRegs = 15;
 
   typedef enum logic [3:0] {
     PartMode       = 4'd0,
@@ -62,13 +62,15 @@ package svr_csr_pkg;
     PartChunkQuota = 4'd9,
     PartChunkRsv   = 4'd10,
     PartFrameHigh  = 4'd11,
-    PartFrameLow   = 4'd12
+    PartFrameLow   = 4'd12,
+    PartRingBase   = 4'd13,
+    PartRingSize   = 4'd14
   } part_reg_e;
 
   localparam logic [RdTrkW:0] RdMaxReset = 8'd128;
   localparam logic [WrTrkW:0] WrMaxReset = 7'd64;
   localparam logic [MshrW:0] MshrReset = 5'd16;
-  localparam logic [WrTrkW:0] WqMaxReset = 7'd56;
+  localparam logic [WrTrkW:0] WqMaxReset = (WrTrkW + 1)'(WrqHostMax);
 
   // ==========================================================================
   // Scheduler, tiering and pools
@@ -83,6 +85,7 @@ package svr_csr_pkg;
   localparam csr_addr_t OffChunkPoolBase = 16'h0C88;
   localparam csr_addr_t OffChunkPoolLim = 16'h0C8C;
   localparam csr_addr_t OffStackBase = 16'h0C90;
+  localparam csr_addr_t OffStackSize = 16'h0C94;
 
   localparam logic [5:0] BankLsbReset = 6'd13;
   localparam logic [5:0] RowLsbReset = 6'd18;
@@ -101,6 +104,10 @@ package svr_csr_pkg;
   localparam csr_addr_t OffCmdFreeBase = 16'h0D20;
   localparam csr_addr_t OffCmdFreeCount = 16'h0D24;
   localparam csr_addr_t OffCmdFreeGo = 16'h0D28;
+  localparam csr_addr_t OffCmdPoolSync = 16'h0D30;
+  localparam csr_addr_t OffPoolSel = 16'h0D40;
+  localparam csr_addr_t OffPoolCount = 16'h0D44;
+  localparam csr_addr_t OffPoolLost = 16'h0D48;
   localparam csr_addr_t OffCntClear = 16'h0E00;
 
   localparam csr_addr_t OffCnt = 16'h1000;
@@ -121,6 +128,7 @@ package svr_csr_pkg;
   // Field positions
   // ==========================================================================
   localparam int unsigned GoBit = 31;
+  localparam int unsigned FreeChunkBit = 16;
   localparam int unsigned LogValidBit = 31;
 
   localparam int unsigned IrqErrLogged = 0;
@@ -128,12 +136,16 @@ package svr_csr_pkg;
   localparam int unsigned IrqCommitDone = 2;
   localparam int unsigned IrqFlushDone = 3;
   localparam int unsigned IrqClearDone = 4;
-  localparam int unsigned IrqW = 5;
+  localparam int unsigned IrqFreeDone = 5;
+  localparam int unsigned IrqSyncDone = 6;
+  localparam int unsigned IrqW = 7;
 
   localparam int unsigned StatusCommit = 0;
   localparam int unsigned StatusWalk = 1;
   localparam int unsigned StatusClear = 2;
-  localparam int unsigned StatusW = 3;
+  localparam int unsigned StatusFree = 3;
+  localparam int unsigned StatusSync = 4;
+  localparam int unsigned StatusW = 5;
 
   // Descriptor-managed regions span at most 2^PageIdxW pages
   localparam int unsigned SpanW = HostPageW + 1;
