@@ -9,10 +9,12 @@ source, control and data lines separately, and each line gets the first
 operator of OPERATORS that applies to it. Rows are only ever appended.
 
 run: every row whose test passed in the last `make test` (build/logs/*.status) is
-applied to a copy of the tree under build/mutants/<id>/ and its test is run
-there. A killed mutant makes the test fail, or its cycle watchdog fire. A
-build error or a wall-clock time-out is no kill. The run fails when a
-survivor is not waived in the table.
+applied to a copy of the tree under build/mutants/<id>/ and its test is built
+and then run there, as two make calls. A killed mutant makes the test fail, or
+its cycle watchdog fire. A build error is no kill: such a row is reported as
+not building, a row to remove from the table. A wall-clock time-out is no kill
+either, and counts as a survivor. The run fails when a survivor is not waived
+in the table.
 """
 
 import argparse
@@ -53,6 +55,11 @@ CONTROL_WORDS = re.compile(
 # A kill is a failing check of the testbench: its own verdict, an assertion
 # or a $fatal (the cycle watchdogs end in TEST FAILED or $fatal)
 KILL = re.compile(r"^TEST FAILED|Assertion failed|^%Fatal|^\[\d+\] %Fatal", re.M)
+
+# A unit target reports a failed Verilator build with this verdict, which is
+# no kill
+BUILD_FAILED = re.compile(r"^TEST FAILED: [^:\s]+: build\s*$", re.M)
+VERILATOR_ERROR = re.compile(r"^%Error", re.M)
 
 SKIP = re.compile(
     r"^\s*(//|input|output|inout|logic|localparam|parameter|module|import|"
@@ -151,8 +158,25 @@ def test_passed(test):
         return handle.read().strip() == "PASS"
 
 
-def run_one(row, timeout):
-    work = os.path.join(ROOT, "build", "mutants", row["id"])
+def build_targets(work, test):
+    # Prerequisites of the test target from make's database: the simulation
+    # binary for units that build and run in two steps, nothing otherwise
+    result = subprocess.run(["make", "--no-print-directory", "-p", "-q", f"test-{test}"],
+                            cwd=work, capture_output=True, text=True)
+    match = re.search(rf"^test-{re.escape(test)}:(.*)$", result.stdout, re.M)
+    if not match:
+        return []
+    return match.group(1).split("|")[0].split()
+
+
+def make(work, targets, timeout):
+    result = subprocess.run(["make", "--no-print-directory"] + targets, cwd=work,
+                            capture_output=True, text=True, timeout=timeout)
+    return result.returncode, result.stdout + result.stderr
+
+
+def run_one(row, timeout, work_root):
+    work = os.path.join(work_root, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     for entry in ("rtl", "dv", "include", "scripts", "Makefile"):
@@ -162,6 +186,8 @@ def run_one(row, timeout):
         elif os.path.exists(src):
             shutil.copy(src, work)
     target = os.path.join(work, row["file"])
+    if not os.path.exists(target):
+        return row, "gone", "file not found"
     with open(target) as handle:
         lines = handle.read().split("\n")
     if lines.count(row["old"]) != 1:
@@ -169,39 +195,72 @@ def run_one(row, timeout):
     lines[lines.index(row["old"])] = row["new"]
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
+
+    log = open(os.path.join(work, "run.log"), "w")
     try:
-        result = subprocess.run(["make", "--no-print-directory", f"test-{row['test']}"],
-                                cwd=work, capture_output=True, text=True, timeout=timeout)
+        # build
+        prereqs = build_targets(work, row["test"])
+        if prereqs:
+            code, output = make(work, prereqs, timeout)
+            log.write(output)
+            if code != 0 or BUILD_FAILED.search(output):
+                return row, "build", "build failed (no kill)"
+
+        # run
+        code, output = make(work, [f"test-{row['test']}"], timeout)
+        log.write(output)
     except subprocess.TimeoutExpired:
-        return row, "survived", "wall-clock time-out (no kill)"
-    output = result.stdout + result.stderr
-    with open(os.path.join(work, "run.log"), "w") as handle:
-        handle.write(output)
+        return row, "timeout", "wall-clock time-out (no kill)"
+    finally:
+        log.close()
+
+    # Targets that build and run in one recipe report a build failure here
+    if BUILD_FAILED.search(output):
+        return row, "build", "build failed (no kill)"
     if KILL.search(output):
         return row, "killed", "test failed"
     if re.search(r"^TEST PASSED", output, re.M):
         return row, "survived", "test passed"
-    return row, "build", "no test result (build error is no kill)"
+    if not prereqs and VERILATOR_ERROR.search(output):
+        return row, "build", "build failed (no kill)"
+    return row, "noverdict", "the test ended without a verdict (no kill)"
 
 
 def run(args):
+    global TABLE
+    if args.table:
+        TABLE = os.path.abspath(args.table)
     rows = read_table()
     if not rows:
         print("mutants: table is empty", file=sys.stderr)
         return 1
+    only = set(args.only.split(",")) if args.only else None
     selected, skipped = [], []
     for row in rows:
-        (selected if test_passed(row["test"]) else skipped).append(row)
+        if only is not None:
+            # rows named on the command line run whatever the last test verdict
+            if row["id"] in only:
+                selected.append(row)
+        elif test_passed(row["test"]):
+            selected.append(row)
+        else:
+            skipped.append(row)
+    if only is not None and len(selected) != len(only):
+        print(f"mutants: no row named {sorted(only - {r['id'] for r in selected})}",
+              file=sys.stderr)
+        return 1
     for row in skipped:
         print(f"{row['id']}  not run: test {row['test']} has not passed in build/logs/*.status")
+    work_root = os.path.abspath(args.work)
     unwaived = 0
     dropped = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, status, why in pool.map(lambda r: run_one(r, args.timeout), selected):
-            waived = status == "survived" and row["waiver"]
+        for row, status, why in pool.map(lambda r: run_one(r, args.timeout, work_root), selected):
+            survived = status in ("survived", "timeout", "noverdict")
+            waived = survived and row["waiver"]
             print(f"{row['id']}  {row['unit']:5s} {row['kind']:7s} {row['operator']:13s} "
-                  f"{status:8s} {why}{'  (waived: ' + row['waiver'] + ')' if waived else ''}")
-            if status == "survived" and not waived:
+                  f"{status:9s} {why}{'  (waived: ' + row['waiver'] + ')' if waived else ''}")
+            if survived and not waived:
                 unwaived += 1
             if status in ("build", "gone"):
                 dropped += 1
@@ -223,6 +282,10 @@ def main():
     two = sub.add_parser("run")
     two.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     two.add_argument("--timeout", type=int, default=900)
+    two.add_argument("--only", default="", help="comma-separated row ids to run")
+    two.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"),
+                     help="folder for the mutated copies")
+    two.add_argument("--table", default="", help="mutant table to read instead of the default")
     args = parser.parse_args()
     if args.cmd == "draw":
         draw(args)
