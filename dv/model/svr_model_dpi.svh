@@ -290,7 +290,7 @@ import "DPI-C" function void svr_sb_tier_may_poison(
   input int line_lost
 );
 import "DPI-C" function void svr_sb_tier_stack_set(
-  input int stack,
+  input int stack_index,
   input int count,
   input int lost
 );
