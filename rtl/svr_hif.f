@@ -4,6 +4,7 @@ rtl/hif/svr_hif_pool.sv
 rtl/hif/svr_hif_adm.sv
 rtl/hif/svr_hif_haz.sv
 rtl/hif/svr_hif_rdy.sv
+rtl/hif/svr_hif_grant.sv
 rtl/hif/svr_hif_disp.sv
 rtl/hif/svr_hif_rob.sv
 rtl/hif/svr_hif_wbuf.sv

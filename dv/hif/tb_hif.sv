@@ -74,8 +74,10 @@ module tb_hif;
   svr_hwr_t    ldec_wr;
   logic        wcredit_valid;
   logic [PartW-1:0] wcredit_part;
-  logic        fence_req;
-  logic        fence_done;
+  logic [NumEng-1:0] fence_req;
+  logic [NumEng-1:0] fence_done;
+  logic        alloc_wake;
+  logic [NumPart-1:0] want;
   logic        err_valid;
   svr_err_t    err;
 
@@ -130,6 +132,7 @@ module tb_hif;
     .hif_disp_valid_o        (disp_valid),
     .hif_disp_op_o           (disp_op),
     .hif_disp_part_o         (disp_part),
+    .hif_qos_want_o          (want),
     .hif_lcmp_valid_o        (lcmp_valid),
     .hif_lcmp_ready_i        (lcmp_ready),
     .hif_lcmp_op_o           (lcmp_op),
@@ -137,14 +140,15 @@ module tb_hif;
     .mdc_hif_nack_valid_i    (nack_valid),
     .mdc_hif_nack_i          (nack),
     .mdc_hif_wake_i          (wake),
+    .alloc_hif_wake_i        (alloc_wake),
     .ldec_hif_rd_valid_i     (ldec_rd_valid),
     .ldec_hif_rd_i           (ldec_rd),
     .ldec_hif_wr_valid_i     (ldec_wr_valid),
     .ldec_hif_wr_i           (ldec_wr),
     .msch_hif_wcredit_valid_i(wcredit_valid),
     .msch_hif_wcredit_part_i (wcredit_part),
-    .fence_req_i             (fence_req),
-    .fence_done_o            (fence_done),
+    .eng_hif_fence_req_i     (fence_req),
+    .hif_eng_fence_done_o    (fence_done),
     .hif_csr_err_valid_o     (err_valid),
     .hif_csr_err_o           (err)
   );

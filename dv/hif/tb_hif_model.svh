@@ -161,6 +161,7 @@
   longint  lcmp_present = 0;
   bit      model_on = 1'b1;
   bit      wake_force = 1'b0;
+  bit      wake_from_alloc = 1'b0;
   bit      ar_now = 1'b0;
   int      redisp_gap[$];
   int      wake_gap[$];
@@ -518,7 +519,8 @@
     end
     if (r != region) fail($sformatf("region %0d, expected %0d", r, region));
     if (int'(op.part) != part) fail("partition wrong");
-    if (op.prio != qos_prio[part]) fail("priority wrong");
+    if (op.op == LopRead ? op.prio != rd_grant_prio[op.trk] : op.prio != wr_grant_prio[WrTrkW'(op.trk)])
+      fail("priority is not the one of the grant");
     page = line >> 6;
     pidx = page - longint'(e.base);
     if (op.mode != e.mode) fail("mode wrong");
@@ -541,6 +543,10 @@
   // ==========================================================================
   // Tick
   // ==========================================================================
+  logic [PartW-1:0]   grant_part_q = '0;
+  svr_prio_e          rd_grant_prio[NumRdTrk];
+  svr_prio_e          wr_grant_prio[NumWrTrk];
+  bit                 prio_toggle = 1'b0;
   logic               n_nack_valid;
   svr_nack_t          n_nack;
   logic               n_rd_valid;
@@ -555,7 +561,7 @@
     if (!rst_n || !model_on) begin
       // every valid and ready output stays low in reset
       if (!rst_n && (awready || arready || wready || rvalid || bvalid || lcmp_valid || disp_valid
-                     || err_valid || fence_done))
+                     || err_valid || fence_done != '0))
         fail("valid or ready output high during reset");
       awvalid <= 1'b0;
       wvalid <= 1'b0;
@@ -576,6 +582,7 @@
       ldec_wr_valid <= 1'b0;
       wcredit_valid <= 1'b0;
       wake <= 1'b0;
+      alloc_wake <= 1'b0;
     end else begin
       model_tick();
     end
@@ -666,18 +673,29 @@
       int hit = -1;
       svr_err_e code = err.code;
       foreach (err_q[i]) begin
-        if (hit < 0 && err_q[i].code == code && err_q[i].part == err.part && err_q[i].addr == err.addr) hit = i;
+        if (hit < 0 && err_q[i].code == code && err_q[i].part == err.part && err_q[i].addr == err.addr
+            && err_q[i].region == err.region) hit = i;
       end
       if (hit < 0) fail($sformatf("unexpected error report code %0d addr %h", err.code, err.addr));
       err_q.delete(hit);
       cnt_err_log++;
     end
 
-    // dispatch pulses
+    // dispatch pulses: one per line at its first grant
     if (disp_valid) begin
       if (disp_op == LopRead) cnt_disp_rd++;
       else if (disp_op == LopWrite) cnt_disp_wr++;
       else fail("dispatch pulse for a merge");
+      if (disp_part != grant_part_q) fail("dispatch pulse for another partition than the grant");
+    end
+    grant_part_q = u_dut.u_disp.part_idx;
+    if (u_dut.u_disp.pop) begin
+      if (u_dut.u_disp.pop_wr) wr_grant_prio[WrTrkW'(u_dut.u_disp.pop_idx)] = qos_prio[u_dut.u_disp.part_idx];
+      else rd_grant_prio[u_dut.u_disp.pop_idx] = qos_prio[u_dut.u_disp.part_idx];
+    end
+    if (prio_toggle && chance(10)) begin
+      int p = rnd(0, NumPart - 1);
+      qos_prio[p] <= (qos_prio[p] == PrioShare) ? PrioExcess : PrioShare;
     end
 
     // hold tracking
@@ -830,7 +848,10 @@
     ldec_rd <= n_rd;
     ldec_wr_valid <= n_wr_valid;
     ldec_wr <= n_wr;
-    wake <= chance(p_wake) || wake_force;
+    // a forced wake comes from svr_mdc or from svr_alloc in turn
+    wake <= chance(p_wake) || (wake_force && !wake_from_alloc);
+    alloc_wake <= chance(p_wake) || (wake_force && wake_from_alloc);
+    if (wake_force) wake_from_alloc = !wake_from_alloc;
     if (wake_force) begin
       t_wake = cyc;
       wake_seen = 1'b0;

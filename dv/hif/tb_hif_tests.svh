@@ -42,7 +42,7 @@
       qos_prio[p] = svr_prio_e'(p % 3);
     end
 
-    fence_req = 1'b0;
+    fence_req = '0;
   endtask
 
   function automatic longint region_addr(int r, int npages, int nlines);
@@ -122,10 +122,11 @@
   endtask
 
   task automatic final_checks();
-    if (cnt_disp_rd != cnt_rd_lines - cnt_decerr_disp)
-      fail($sformatf("%0d read dispatch pulses for %0d read lines", cnt_disp_rd, cnt_rd_lines - cnt_decerr_disp));
-    if (cnt_disp_wr != cnt_wr_lines - cnt_merge_fail - cnt_decerr_wr)
-      fail($sformatf("%0d write dispatch pulses for %0d write lines", cnt_disp_wr, cnt_wr_lines - cnt_merge_fail - cnt_decerr_wr));
+    // every admitted line is granted, and reported, exactly once
+    if (cnt_disp_rd != cnt_rd_lines)
+      fail($sformatf("%0d read dispatch pulses for %0d read lines", cnt_disp_rd, cnt_rd_lines));
+    if (cnt_disp_wr != cnt_wr_lines)
+      fail($sformatf("%0d write dispatch pulses for %0d write lines", cnt_disp_wr, cnt_wr_lines));
     if (region_busy != '0) fail("region busy with nothing in flight");
     for (int p = 0; p < NumPart; p++) begin
       if (rd_held[p] != 0 || wr_held[p] != 0) fail("trackers not released");
@@ -255,8 +256,27 @@
     wait_cycles(300);
     if (rd_held[0] > 128 - 16 - 16 + 16) fail("flooding partition took reserved trackers");
     if (rd_held[0] + rd_held[2] > 128 - 16) fail("reservation of partition 3 not kept");
-    if (rd_held[0] < 128 - 16 - 16 - 2) fail($sformatf("admission stalled early at %0d", rd_held[0]));
+    if (rd_held[0] != 128 - 16 - 16) fail($sformatf("admission stopped at %0d, exact point %0d", rd_held[0], 128 - 16 - 16));
     drain(20000);
+    // the same for write trackers, which release on two ports
+    cfg_part[2].wr_min = 7'd8;
+    cfg_part[3].wr_min = 7'd8;
+    p_aw = 100;
+    p_w = 100;
+    for (int i = 0; i < 8; i++) push_write(20 + i % 4, region_addr(0, 8, 64), 0, 6, 1, 2, 0);
+    t0 = cyc;
+    while (wr_held[2] < 8) begin
+      @(posedge clk);
+      if (cyc - t0 > 400) fail("reserved partition not admitted for writes");
+    end
+    for (int i = 0; i < 60; i++) push_write(i % 16, region_addr(0, 8, 64), 0, 6, 1, 0, 0);
+    wait_cycles(300);
+    if (wr_held[0] != 64 - 8 - 8) fail($sformatf("write admission stopped at %0d, exact point %0d", wr_held[0], 64 - 8 - 8));
+    drain(20000);
+    cfg_part[2].wr_min = '0;
+    cfg_part[3].wr_min = '0;
+    p_aw = 60;
+    p_w = 70;
     // partition 1 at its maximum
     lat_min = 200;
     lat_max = 400;
@@ -339,6 +359,17 @@
              wake_lat, redisp_gap.size(), redisp_gap[0]);
   endtask
 
+  // a line held for a commit and outside the new entry is logged with its
+  // partition, region and line address
+  function automatic void expect_line_decerr(int part, longint line);
+    svr_err_t e;
+    e.code = ErrDecerr;
+    e.part = PartW'(part);
+    e.region = RegionW'(1);
+    e.addr = HostAddrW'(line << 6);
+    err_q.push_back(e);
+  endfunction
+
   task automatic test_hold();
     longint t0;
     svr_region_t e;
@@ -384,6 +415,7 @@
         ro[k].resp = RespDecerr;
         ro[k].done = 1'b1;
         cnt_decerr_disp++;
+        expect_line_decerr(ro[k].part, ro[k].line);
       end
     end
     foreach (wo[k]) begin
@@ -393,12 +425,14 @@
         wb[wo[k].bkey].decerr = 1'b1;
         write_failed(k);
         cnt_decerr_wr++;
+        expect_line_decerr(wo[k].part, wo[k].line);
       end
     end
     wait_cycles(3);
     cfg_hold[1] = 1'b0;
     drain(200000);
     if (cnt_decerr_disp == 0) fail("no operation fell outside the new entry");
+    if (err_q.size() != 0) fail("a DECERR at dispatch was not logged");
   endtask
 
   task automatic test_errors();
@@ -422,38 +456,73 @@
     end
   endtask
 
+  // Two engines request fences at any time, also in one cycle and while
+  // the other's fence is open. Each done must find every host read that was
+  // dispatched before its request complete.
   task automatic test_fence();
-    longint t_req;
+    longint t_req[NumEng];
+    bit open[NumEng];
     int checked = 0;
+    int dones[NumEng];
+    int both = 0;
     lat_min = 50;
     lat_max = 400;
-    for (int round = 0; round < 8; round++) begin
+    for (int e = 0; e < NumEng; e++) begin
+      open[e] = 1'b0;
+      dones[e] = 0;
+    end
+    for (int round = 0; round < 10; round++) begin
+      longint t0;
       for (int i = 0; i < 150; i++) random_op(80, 0, 0, 1'b0, 4, 8);
       wait_cycles(rnd(100, 300));
-      fence_req <= 1'b1;
-      @(posedge clk);
-      fence_req <= 1'b0;
-      t_req = cyc;
-      // a second request while the first is open
-      if (round % 2 == 1) begin
-        wait_cycles(rnd(1, 20));
-        fence_req <= 1'b1;
+      t0 = cyc;
+      while (cyc - t0 < 3000) begin
+        logic [NumEng-1:0] req;
+        req = '0;
+        for (int e = 0; e < NumEng; e++) begin
+          if (!open[e] && chance(round % 3 == 0 ? 50 : 2)) req[e] = 1'b1;
+        end
+        // driven at the falling edge, sampled at the next rising edge
+        @(negedge clk);
+        fence_req = req;
         @(posedge clk);
-        fence_req <= 1'b0;
+        if (req == '1) both++;
+        for (int e = 0; e < NumEng; e++) begin
+          if (fence_done[e]) begin
+            if (!open[e]) fail($sformatf("fence done for engine %0d with no request", e));
+            foreach (ro[k]) begin
+              if (ro[k].t_disp >= 0 && ro[k].t_disp < t_req[e] && !(ro[k].done && ro[k].t_done < cyc))
+                fail($sformatf("fence %0d done with a read dispatched at %0d still open", e, ro[k].t_disp));
+              if (ro[k].t_disp >= 0 && ro[k].t_disp < t_req[e]) checked++;
+            end
+            open[e] = 1'b0;
+            dones[e]++;
+          end
+          if (req[e]) begin
+            open[e] = 1'b1;
+            t_req[e] = cyc;
+          end
+          if (open[e] && cyc - t_req[e] > 5000) fail($sformatf("fence of engine %0d never completed", e));
+        end
       end
-      while (!fence_done) begin
+      @(negedge clk);
+      fence_req = '0;
+      while (open[0] || open[1]) begin
         @(posedge clk);
-        if (cyc - t_req > 5000) fail("fence never completed");
-      end
-      // every host read line dispatched before the request has completed
-      foreach (ro[k]) begin
-        if (ro[k].t_disp >= 0 && ro[k].t_disp < t_req && !(ro[k].done && ro[k].t_done < cyc))
-          fail($sformatf("fence done with a read dispatched at %0d still open", ro[k].t_disp));
-        if (ro[k].t_disp >= 0 && ro[k].t_disp < t_req) checked++;
+        for (int e = 0; e < NumEng; e++) begin
+          if (fence_done[e]) begin
+            open[e] = 1'b0;
+            dones[e]++;
+          end
+        end
+        if (cyc - t0 > 20000) fail("fence never completed");
       end
       drain(100000);
     end
     if (checked == 0) fail("fence never overlapped an open read");
+    if (both == 0) fail("no same-cycle requests of both engines");
+    $display("MEASURE %s: fences done engine 0 %0d engine 1 %0d, same-cycle requests %0d, reads checked %0d",
+             test_name, dones[0], dones[1], both, checked);
   endtask
 
   task automatic test_perf();
@@ -481,6 +550,7 @@
     while (!rvalid) @(posedge clk);
     $display("LATENCY %s: AR handshake to hif_lcmp_valid %0d cycles, ldec_hif_rd_valid to RVALID %0d cycles",
              test_name, t_disp - t_ar, cyc - t_comp);
+    if (t_disp - t_ar > 8) fail($sformatf("AR to dispatch takes %0d cycles, bound 8", t_disp - t_ar));
     drain(1000);
     for (int i = 0; i < 21000; i++) push_read(rnd(0, 255), region_addr(0, 256, 64), 0, 6, 1, rnd(0, 15));
     wait_cycles(500);
@@ -505,6 +575,18 @@
              test_name, real'(cnt_ar - ar0) / 20000.0, real'(cnt_r - ops0) / 20000.0);
     if (real'(cnt_r - ops0) / 20000.0 < 0.9) fail("read rate below 0.9 lines per cycle at 80 cycles");
     drain(100000);
+  endtask
+
+  // The regulator's class changes under traffic: in-share partitions are
+  // granted first (bound checker) and each operation carries the class of
+  // its grant
+  task automatic test_share();
+    prio_toggle = 1'b1;
+    allow_toggle = 1'b1;
+    p_nack = 5;
+    p_wake = 2;
+    for (int i = 0; i < 1500; i++) random_op(50, 20, 40, chance(20), 8, 16);
+    drain(1000000);
   endtask
 
   task automatic test_random();
@@ -612,6 +694,7 @@
       "hif_fence":        test_fence();
       "hif_perf":         test_perf();
       "hif_random":       test_random();
+      "hif_share":        test_share();
       default:            fail("unknown test");
     endcase
     if (test_name != "hif_reset") final_checks();

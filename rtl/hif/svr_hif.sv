@@ -65,6 +65,7 @@ module svr_hif
     output logic                    hif_disp_valid_o,
     output svr_lop_e                hif_disp_op_o,
     output logic      [  PartW-1:0] hif_disp_part_o,
+    output logic      [NumPart-1:0] hif_qos_want_o,
 
     // line operations to svr_lcmp
     output logic       hif_lcmp_valid_o,
@@ -74,8 +75,11 @@ module svr_hif
 
     // returns
     input logic                  mdc_hif_nack_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // every cause parks the tracker alike
     input svr_nack_t             mdc_hif_nack_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                  mdc_hif_wake_i,
+    input logic                  alloc_hif_wake_i,
     input logic                  ldec_hif_rd_valid_i,
     input svr_hrd_t              ldec_hif_rd_i,
     input logic                  ldec_hif_wr_valid_i,
@@ -83,9 +87,9 @@ module svr_hif
     input logic                  msch_hif_wcredit_valid_i,
     input logic      [PartW-1:0] msch_hif_wcredit_part_i,
 
-    // read fence
-    input  logic fence_req_i,
-    output logic fence_done_o,
+    // read fences of the copy engines
+    input  logic [NumEng-1:0] eng_hif_fence_req_i,
+    output logic [NumEng-1:0] hif_eng_fence_done_o,
 
     // error log
     output logic     hif_csr_err_valid_o,
@@ -278,17 +282,30 @@ module svr_hif
   // ==========================================================================
   // Error log
   // ==========================================================================
+  // A DECERR from the dispatcher cannot wait and goes first. Admission
+  // reports wait in their own registers.
   logic err_turn_q;
+  logic disp_err_valid;
+  svr_err_t disp_err;
 
-  assign rd_err_ready        = rd_err_valid && (!wr_err_valid || !err_turn_q);
-  assign wr_err_ready        = wr_err_valid && !rd_err_ready;
-  assign hif_csr_err_valid_o = rd_err_valid || wr_err_valid;
-  assign hif_csr_err_o       = rd_err_ready ? rd_err : wr_err;
+  assign rd_err_ready = rd_err_valid && !disp_err_valid && (!wr_err_valid || !err_turn_q);
+  assign wr_err_ready = wr_err_valid && !disp_err_valid && !rd_err_ready;
+  assign hif_csr_err_valid_o = disp_err_valid || rd_err_valid || wr_err_valid;
+
+  always_comb begin
+    if (disp_err_valid) begin
+      hif_csr_err_o = disp_err;
+    end else if (rd_err_ready) begin
+      hif_csr_err_o = rd_err;
+    end else begin
+      hif_csr_err_o = wr_err;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_turn_q <= 1'b0;
-    end else if (rd_err_valid && wr_err_valid) begin
+    end else if (rd_err_valid && wr_err_valid && !disp_err_valid) begin
       err_turn_q <= !err_turn_q;
     end
   end
@@ -375,6 +392,8 @@ module svr_hif
   logic [WrTrkW-1:0] wr_ret_idx;
   logic [NumRdTrk-1:0][HostLineW-1:0] rd_line;
   logic [NumWrTrk-1:0][HostLineW-1:0] wr_line;
+  logic rd_fresh;
+  logic wr_fresh;
 
   svr_hif_haz u_haz (
       .clk_i         (clk_i),
@@ -396,7 +415,9 @@ module svr_hif
       .wr_ret_valid_o(wr_ret_valid),
       .wr_ret_idx_o  (wr_ret_idx),
       .rd_line_o     (rd_line),
-      .wr_line_o     (wr_line)
+      .wr_line_o     (wr_line),
+      .rd_fresh_o    (rd_fresh),
+      .wr_fresh_o    (wr_fresh)
   );
 
   // ==========================================================================
@@ -412,6 +433,9 @@ module svr_hif
   logic [PartW-1:0] pop_part;
   logic [NumRdTrk-1:0][RegionW-1:0] rd_region;
   logic [NumWrTrk-1:0][RegionW-1:0] wr_region;
+  logic wake;
+
+  assign wake = mdc_hif_wake_i || alloc_hif_wake_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -432,6 +456,7 @@ module svr_hif
       .alloc_region_i(rd_line_region),
       .alloc_need_i  (rd_line_resp == RespOkay),
       .clear_i       (rd_clear),
+      .fresh_i       (rd_fresh),
       .nonempty_o    (rd_nonempty),
       .head_o        (rd_head),
       .pop_i         (rd_pop),
@@ -442,7 +467,7 @@ module svr_hif
       .requeue_i     ('0),
       .nack_i        (nack_rd),
       .nack_idx_i    (nack_idx),
-      .wake_i        (mdc_hif_wake_i),
+      .wake_i        (wake),
       .now_i         (now_q),
       .hold_i        (csr_hif_region_hold_i),
       .region_o      (rd_region)
@@ -459,6 +484,7 @@ module svr_hif
       .alloc_region_i(wr_line_region),
       .alloc_need_i  (wr_line_resp == RespOkay),
       .clear_i       (wr_clear),
+      .fresh_i       (wr_fresh),
       .nonempty_o    (wr_nonempty),
       .head_o        (wr_head),
       .pop_i         (wr_pop),
@@ -469,7 +495,7 @@ module svr_hif
       .requeue_i     (wr_merged),
       .nack_i        (nack_wr),
       .nack_idx_i    (WrTrkW'(nack_idx)),
-      .wake_i        (mdc_hif_wake_i),
+      .wake_i        (wake),
       .now_i         (now_q),
       .hold_i        (csr_hif_region_hold_i),
       .region_o      (wr_region)
@@ -511,12 +537,15 @@ module svr_hif
       .part_cfg_i         (csr_hif_part_i),
       .allow_i            (qos_hif_allow_i),
       .prio_i             (qos_hif_prio_i),
+      .want_o             (hif_qos_want_o),
       .held_rd_o          (held_rd),
       .held_wr_o          (held_wr),
       .held_idx_o         (held_idx),
       .decerr_rd_o        (decerr_rd),
       .decerr_wr_o        (decerr_wr),
       .decerr_idx_o       (decerr_idx),
+      .err_valid_o        (disp_err_valid),
+      .err_o              (disp_err),
       .rd_flight_clr_i    (rd_flight_clr),
       .wr_flight_clr_i    (wr_flight_clr),
       .rd_comp_valid_i    (rd_comp_valid),
@@ -539,8 +568,8 @@ module svr_hif
       .disp_valid_o       (hif_disp_valid_o),
       .disp_op_o          (hif_disp_op_o),
       .disp_part_o        (hif_disp_part_o),
-      .fence_req_i        (fence_req_i),
-      .fence_done_o       (fence_done_o)
+      .fence_req_i        (eng_hif_fence_req_i),
+      .fence_done_o       (hif_eng_fence_done_o)
   );
 
   // ==========================================================================

@@ -94,7 +94,7 @@ module svr_hif_adm
   assign ax_ready_o = fifo_in_ready && enable_i;
 
   // ==========================================================================
-  // Lookup stage: burst checks and region compares
+  // Burst checks and region compares on the buffer head
   // ==========================================================================
   logic [HostPageW-1:0] req_page;
   logic [NumRegion-1:0] region_hit;
@@ -136,53 +136,31 @@ module svr_hif_adm
     endcase
   end
 
-  logic lookup_valid_q;
-  adm_req_t lookup_req_q;
-  logic [NumRegion-1:0] lookup_hit_q;
-  logic lookup_bad_q;
-  logic lookup_move;
-
-  assign fifo_pop = fifo_out_valid && (!lookup_valid_q || lookup_move);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lookup_valid_q <= 1'b0;
-    end else if (fifo_pop) begin
-      lookup_valid_q <= 1'b1;
-    end else if (lookup_move) begin
-      lookup_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fifo_pop) begin
-      lookup_req_q <= fifo_out;
-      lookup_hit_q <= region_hit;
-      lookup_bad_q <= burst_bad;
-    end
-  end
-
   // ==========================================================================
   // Region select and error report
   // ==========================================================================
+  // The region compares run on the buffer head and load the splitter
+  // directly. While an error report is pending, no burst leaves the buffer,
+  // so the pop never waits on the compares.
   logic hit_any;
   logic [RegionW-1:0] hit_idx;
   svr_resp_e lookup_resp;
   logic err_valid_q;
   svr_err_t err_q;
   logic split_free;
+  logic lookup_move;
 
   svr_hif_ffs #(
       .N        (NumRegion),
       .GroupSize(4)
   ) u_region_ffs (
-      .req_i  (lookup_hit_q),
+      .req_i  (region_hit),
       .valid_o(hit_any),
       .idx_o  (hit_idx)
   );
 
   always_comb begin
-    if (lookup_bad_q) begin
+    if (burst_bad) begin
       lookup_resp = RespSlverr;
     end else if (!hit_any) begin
       lookup_resp = RespDecerr;
@@ -191,9 +169,8 @@ module svr_hif_adm
     end
   end
 
-  // An error burst waits here while the previous report is still pending
-  assign lookup_move = lookup_valid_q && split_free
-                    && (lookup_resp == RespOkay || !err_valid_q || err_ready_i);
+  assign lookup_move = fifo_out_valid && split_free && (!err_valid_q || err_ready_i);
+  assign fifo_pop    = lookup_move;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -208,9 +185,9 @@ module svr_hif_adm
   always_ff @(posedge clk_i) begin
     if (lookup_move && lookup_resp != RespOkay) begin
       err_q.code   <= (lookup_resp == RespSlverr) ? ErrBurst : ErrDecerr;
-      err_q.part   <= lookup_req_q.part;
+      err_q.part   <= fifo_out.part;
       err_q.region <= '0;
-      err_q.addr   <= lookup_req_q.addr;
+      err_q.addr   <= fifo_out.addr;
     end
   end
 
@@ -243,8 +220,8 @@ module svr_hif_adm
   assign split_last      = split_left_q == 9'd1;
   assign split_free      = !split_valid_q || (line_take_i && split_last);
 
-  assign lookup_size_eff = (lookup_req_q.size <= 3'd6) ? lookup_req_q.size : 3'd6;
-  assign lookup_wrap     = 10'(((11'(lookup_req_q.len) + 1'b1) << lookup_size_eff) - 1'b1);
+  assign lookup_size_eff = size_eff;
+  assign lookup_wrap     = 10'(((11'(fifo_out.len) + 1'b1) << lookup_size_eff) - 1'b1);
 
   assign size_bytes      = 7'(1'b1) << split_size_q;
   assign beat_aligned    = split_addr_q[PageOffW-1:0] & ~PageOffW'(size_bytes - 1'b1);
@@ -273,13 +250,13 @@ module svr_hif_adm
 
   always_ff @(posedge clk_i) begin
     if (lookup_move) begin
-      split_id_q     <= lookup_req_q.id;
-      split_part_q   <= lookup_req_q.part;
-      split_addr_q   <= lookup_req_q.addr;
+      split_id_q     <= fifo_out.id;
+      split_part_q   <= fifo_out.part;
+      split_addr_q   <= fifo_out.addr;
       split_size_q   <= lookup_size_eff;
-      split_burst_q  <= lookup_req_q.burst;
-      split_left_q   <= 9'(lookup_req_q.len) + 1'b1;
-      split_beats_q  <= 9'(lookup_req_q.len) + 1'b1;
+      split_burst_q  <= fifo_out.burst;
+      split_left_q   <= 9'(fifo_out.len) + 1'b1;
+      split_beats_q  <= 9'(fifo_out.len) + 1'b1;
       split_wrap_q   <= lookup_wrap;
       split_region_q <= hit_idx;
       split_resp_q   <= lookup_resp;

@@ -25,7 +25,7 @@ module svr_hif_chk
     input logic [          1:0] s_bresp_o,
     input logic                 hif_disp_valid_o,
     input logic                 hif_csr_err_valid_o,
-    input logic                 fence_done_o,
+    input logic [   NumEng-1:0] hif_eng_fence_done_o,
 
     // line operations
     input logic       hif_lcmp_valid_o,
@@ -62,7 +62,15 @@ module svr_hif_chk
     input logic [    RdTrkW:0]             haz_rd_ret_ptr_q,
     input logic                            haz_wr_ret_valid_q,
     input logic [    RdTrkW:0]             haz_wr_ret_ptr_q,
-    input logic [         6:0]             credit_total
+    input logic [         6:0]             credit_total,
+
+    // grant and fences
+    input logic                    disp_pop,
+    input logic      [  PartW-1:0] disp_part,
+    input logic      [NumPart-1:0] grant_share_req,
+    input svr_prio_e [NumPart-1:0] qos_hif_prio_i,
+    input logic      [NumPart-1:0] qos_hif_allow_i,
+    input logic      [ NumEng-1:0] eng_hif_fence_req_i
 );
 
   localparam int unsigned SeqW = 32;
@@ -248,9 +256,37 @@ module svr_hif_chk
   a_reset_quiet :
   assert property (@(negedge clk_i) rst_ni || !(s_arready_o || s_awready_o || s_wready_o
       || s_rvalid_o || s_bvalid_o || hif_lcmp_valid_o || hif_disp_valid_o
-      || hif_csr_err_valid_o || fence_done_o));
+      || hif_csr_err_valid_o || hif_eng_fence_done_o != '0));
+
+  // ==========================================================================
+  // Grants and fences
+  // ==========================================================================
+  logic [NumEng-1:0] fence_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_open_q <= '0;
+    end else begin
+      fence_open_q <= (fence_open_q & ~hif_eng_fence_done_o) | eng_hif_fence_req_i;
+    end
+  end
 
 `ifndef SVR_FORMAL
+  // an excess grant only while no in-share partition asks
+  a_share_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      disp_pop && qos_hif_prio_i[disp_part] != PrioShare |-> grant_share_req == '0);
+
+  a_grant_allowed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) disp_pop |-> qos_hif_allow_i[disp_part]);
+
+  // a fence is answered once per request of its engine
+  for (genvar e = 0; e < NumEng; e++) begin : g_fence
+    a_fence_done_requested :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        hif_eng_fence_done_o[e] |-> fence_open_q[e]);
+  end
+
   // ==========================================================================
   // Simulation form: the same rules as implications
   // ==========================================================================
@@ -289,53 +325,59 @@ module svr_hif_chk
 endmodule
 
 bind svr_hif svr_hif_chk u_chk (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .s_arready_o        (s_arready_o),
-    .s_awready_o        (s_awready_o),
-    .s_wready_o         (s_wready_o),
-    .s_rvalid_o         (s_rvalid_o),
-    .s_rready_i         (s_rready_i),
-    .s_rid_o            (s_rid_o),
-    .s_rdata_o          (s_rdata_o),
-    .s_rresp_o          (s_rresp_o),
-    .s_rlast_o          (s_rlast_o),
-    .s_bvalid_o         (s_bvalid_o),
-    .s_bready_i         (s_bready_i),
-    .s_bid_o            (s_bid_o),
-    .s_bresp_o          (s_bresp_o),
-    .hif_disp_valid_o   (hif_disp_valid_o),
-    .hif_csr_err_valid_o(hif_csr_err_valid_o),
-    .fence_done_o       (fence_done_o),
-    .hif_lcmp_valid_o   (hif_lcmp_valid_o),
-    .hif_lcmp_ready_i   (hif_lcmp_ready_i),
-    .hif_lcmp_op_o      (hif_lcmp_op_o),
-    .hif_lcmp_wdata_o   (hif_lcmp_wdata_o),
-    .rd_alloc           (rd_alloc),
-    .rd_grant_idx       (rd_grant_idx),
-    .rd_line_addr       (rd_line_addr),
-    .rd_line_resp       (rd_line_resp),
-    .wr_alloc           (wr_alloc),
-    .wr_grant_idx       (wr_grant_idx),
-    .wr_line_addr       (wr_line_addr),
-    .wr_line_resp       (wr_line_resp),
-    .rd_done            (rd_done),
-    .wr_done            (wr_done),
-    .rd_ret_valid       (rd_ret_valid),
-    .rd_ret_idx         (rd_ret_idx),
-    .wr_ret_valid       (wr_ret_valid),
-    .wr_ret_idx         (wr_ret_idx),
-    .haz_rd_prev_valid  (u_haz.rd_prev_valid_q),
-    .haz_wr_prev_valid  (u_haz.wr_prev_valid_q),
-    .haz_rd_prev        (u_haz.rd_prev_q),
-    .haz_wr_prev        (u_haz.wr_prev_q),
-    .haz_rd_pw_valid    (u_haz.rd_pw_valid_q),
-    .haz_rd_pw          (u_haz.rd_pw_q),
-    .haz_rd_hv          (u_haz.rd_hv_q),
-    .haz_wr_hv          (u_haz.wr_hv_q),
-    .haz_rd_ret_valid_q (u_haz.rd_ret_valid_q),
-    .haz_rd_ret_ptr_q   (u_haz.rd_ret_ptr_q),
-    .haz_wr_ret_valid_q (u_haz.wr_ret_valid_q),
-    .haz_wr_ret_ptr_q   (u_haz.wr_ret_ptr_q),
-    .credit_total       (u_disp.credit_total_q)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .s_arready_o         (s_arready_o),
+    .s_awready_o         (s_awready_o),
+    .s_wready_o          (s_wready_o),
+    .s_rvalid_o          (s_rvalid_o),
+    .s_rready_i          (s_rready_i),
+    .s_rid_o             (s_rid_o),
+    .s_rdata_o           (s_rdata_o),
+    .s_rresp_o           (s_rresp_o),
+    .s_rlast_o           (s_rlast_o),
+    .s_bvalid_o          (s_bvalid_o),
+    .s_bready_i          (s_bready_i),
+    .s_bid_o             (s_bid_o),
+    .s_bresp_o           (s_bresp_o),
+    .hif_disp_valid_o    (hif_disp_valid_o),
+    .hif_csr_err_valid_o (hif_csr_err_valid_o),
+    .hif_eng_fence_done_o(hif_eng_fence_done_o),
+    .hif_lcmp_valid_o    (hif_lcmp_valid_o),
+    .hif_lcmp_ready_i    (hif_lcmp_ready_i),
+    .hif_lcmp_op_o       (hif_lcmp_op_o),
+    .hif_lcmp_wdata_o    (hif_lcmp_wdata_o),
+    .rd_alloc            (rd_alloc),
+    .rd_grant_idx        (rd_grant_idx),
+    .rd_line_addr        (rd_line_addr),
+    .rd_line_resp        (rd_line_resp),
+    .wr_alloc            (wr_alloc),
+    .wr_grant_idx        (wr_grant_idx),
+    .wr_line_addr        (wr_line_addr),
+    .wr_line_resp        (wr_line_resp),
+    .rd_done             (rd_done),
+    .wr_done             (wr_done),
+    .rd_ret_valid        (rd_ret_valid),
+    .rd_ret_idx          (rd_ret_idx),
+    .wr_ret_valid        (wr_ret_valid),
+    .wr_ret_idx          (wr_ret_idx),
+    .haz_rd_prev_valid   (u_haz.rd_prev_valid_q),
+    .haz_wr_prev_valid   (u_haz.wr_prev_valid_q),
+    .haz_rd_prev         (u_haz.rd_prev_q),
+    .haz_wr_prev         (u_haz.wr_prev_q),
+    .haz_rd_pw_valid     (u_haz.rd_pw_valid_q),
+    .haz_rd_pw           (u_haz.rd_pw_q),
+    .haz_rd_hv           (u_haz.rd_hv_q),
+    .haz_wr_hv           (u_haz.wr_hv_q),
+    .haz_rd_ret_valid_q  (u_haz.rd_ret_valid_q),
+    .haz_rd_ret_ptr_q    (u_haz.rd_ret_ptr_q),
+    .haz_wr_ret_valid_q  (u_haz.wr_ret_valid_q),
+    .haz_wr_ret_ptr_q    (u_haz.wr_ret_ptr_q),
+    .credit_total        (u_disp.credit_total_q),
+    .disp_pop            (u_disp.pop),
+    .disp_part           (u_disp.part_idx),
+    .grant_share_req     (u_disp.u_grant.share_req),
+    .qos_hif_prio_i      (qos_hif_prio_i),
+    .qos_hif_allow_i     (qos_hif_allow_i),
+    .eng_hif_fence_req_i (eng_hif_fence_req_i)
 );

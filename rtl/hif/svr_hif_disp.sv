@@ -37,13 +37,18 @@ module svr_hif_disp
     input  logic          [  NumPart-1:0] allow_i,
     input  svr_prio_e     [  NumPart-1:0] prio_i,
 
+    // partitions with a line operation ready for a grant
+    output logic [NumPart-1:0] want_o,
+
     // outcomes at the check stage
-    output logic              held_rd_o,
-    output logic              held_wr_o,
-    output logic [RdTrkW-1:0] held_idx_o,
-    output logic              decerr_rd_o,
-    output logic              decerr_wr_o,
-    output logic [RdTrkW-1:0] decerr_idx_o,
+    output logic                  held_rd_o,
+    output logic                  held_wr_o,
+    output logic     [RdTrkW-1:0] held_idx_o,
+    output logic                  decerr_rd_o,
+    output logic                  decerr_wr_o,
+    output logic     [RdTrkW-1:0] decerr_idx_o,
+    output logic                  err_valid_o,
+    output svr_err_t              err_o,
 
     // in-flight tracking
     input logic [NumRdTrk-1:0] rd_flight_clr_i,
@@ -72,14 +77,14 @@ module svr_hif_disp
     output svr_lop_t   lcmp_op_o,
     output svr_wdata_t lcmp_wdata_o,
 
-    // dispatch events
+    // first grant of each line, one cycle after it
     output logic                 disp_valid_o,
     output svr_lop_e             disp_op_o,
     output logic     [PartW-1:0] disp_part_o,
 
-    // read fence
-    input  logic fence_req_i,
-    output logic fence_done_o
+    // read fences, one per engine
+    input  logic [NumEng-1:0] fence_req_i,
+    output logic [NumEng-1:0] fence_done_o
 );
 
   localparam int unsigned CreditW = WrTrkW + 1;
@@ -138,54 +143,86 @@ module svr_hif_disp
   end
 
   // ==========================================================================
-  // Pop: partition and class
+  // Grant: partition and class
   // ==========================================================================
   logic [NumPart-1:0] rd_elig;
   logic [NumPart-1:0] wr_elig;
-  logic [NumPart-1:0] part_req;
   logic part_valid;
-  /* verilator lint_off UNUSEDSIGNAL */  // the index is used instead
-  logic [NumPart-1:0] part_gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [PartW-1:0] part_idx;
   logic pop;
   logic pop_wr;
-  logic prefer_wr_q;
+  logic [RdTrkW-1:0] pop_idx;
+  logic pop_first;
+  logic [NumRdTrk-1:0] rd_granted_q;
+  logic [NumWrTrk-1:0] wr_granted_q;
 
-  assign rd_elig  = allow_i & rd_nonempty_i;
-  assign wr_elig  = allow_i & wr_nonempty_i & credit_ok;
-  assign part_req = rd_elig | wr_elig;
-  assign pop      = part_valid && !stall;
-  assign pop_wr   = wr_elig[part_idx] && (prefer_wr_q || !rd_elig[part_idx]);
+  assign want_o  = rd_nonempty_i | (wr_nonempty_i & credit_ok);
+  assign rd_elig = allow_i & rd_nonempty_i;
+  assign wr_elig = allow_i & wr_nonempty_i & credit_ok;
 
-  svr_rr_arb #(
-      .N(NumPart)
-  ) u_part_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (part_req),
-      .ack_i      (pop),
-      .gnt_o      (part_gnt),
-      .gnt_idx_o  (part_idx),
-      .gnt_valid_o(part_valid)
+  svr_hif_grant u_grant (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .rd_req_i(rd_elig),
+      .wr_req_i(wr_elig),
+      .prio_i  (prio_i),
+      .ack_i   (pop),
+      .valid_o (part_valid),
+      .part_o  (part_idx),
+      .wr_o    (pop_wr)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prefer_wr_q <= 1'b0;
-    end else if (pop) begin
-      prefer_wr_q <= !pop_wr;
-    end
-  end
-
+  assign pop        = part_valid && !stall;
   assign rd_pop_o   = pop && !pop_wr;
   assign wr_pop_o   = pop && pop_wr;
   assign pop_part_o = part_idx;
+  assign pop_idx    = pop_wr ? RdTrkW'(wr_head_i[part_idx]) : rd_head_i[part_idx];
+  assign pop_first  = pop_wr ? !wr_granted_q[WrTrkW'(pop_idx)] : !rd_granted_q[pop_idx];
+
+  // A line is reported once, at its first grant. A merge read is reported as
+  // its write, and a retry after a NACK or a hold is not reported again.
+  logic disp_valid_q;
+  logic disp_wr_q;
+  logic [PartW-1:0] disp_part_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disp_valid_q <= 1'b0;
+      rd_granted_q <= '0;
+      wr_granted_q <= '0;
+    end else begin
+      disp_valid_q <= pop && pop_first;
+      if (rd_pop_o) begin
+        rd_granted_q[pop_idx] <= 1'b1;
+      end
+      if (wr_pop_o) begin
+        wr_granted_q[WrTrkW'(pop_idx)] <= 1'b1;
+      end
+      if (rd_alloc_i) begin
+        rd_granted_q[rd_alloc_idx_i] <= 1'b0;
+      end
+      if (wr_alloc_i) begin
+        wr_granted_q[wr_alloc_idx_i] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pop) begin
+      disp_wr_q   <= pop_wr;
+      disp_part_q <= part_idx;
+    end
+  end
+
+  assign disp_valid_o = disp_valid_q;
+  assign disp_op_o    = disp_wr_q ? LopWrite : LopRead;
+  assign disp_part_o  = disp_part_q;
 
   // ==========================================================================
   // Fetch stage
   // ==========================================================================
   logic [RdTrkW-1:0] d1_idx_q;
+  svr_prio_e d1_prio_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -195,11 +232,13 @@ module svr_hif_disp
     end
   end
 
+  // the class of the grant travels with the operation
   always_ff @(posedge clk_i) begin
     if (pop) begin
       d1_wr_q   <= pop_wr;
-      d1_idx_q  <= pop_wr ? RdTrkW'(wr_head_i[part_idx]) : rd_head_i[part_idx];
+      d1_idx_q  <= pop_idx;
       d1_part_q <= part_idx;
+      d1_prio_q <= prio_i[part_idx];
     end
   end
 
@@ -210,11 +249,12 @@ module svr_hif_disp
   assign d1_line   = d1_wr_q ? wr_line_i[WrTrkW'(d1_idx_q)] : rd_line_i[d1_idx_q];
 
   // ==========================================================================
-  // Check stage: hold, range, operation and credit
+  // Check and translate stage: hold, range, operation, credit, addresses
   // ==========================================================================
   logic [RdTrkW-1:0] d2_idx_q;
   logic [RegionW-1:0] d2_region_q;
   logic [HostLineW-1:0] d2_line_q;
+  svr_prio_e d2_prio_q;
   logic d2_partial_q;
   logic d2_merged_q;
   logic [NumWrTrk-1:0] merged_q;
@@ -232,6 +272,7 @@ module svr_hif_disp
       d2_wr_q      <= d1_wr_q;
       d2_idx_q     <= d1_idx_q;
       d2_part_q    <= d1_part_q;
+      d2_prio_q    <= d1_prio_q;
       d2_region_q  <= d1_region;
       d2_line_q    <= d1_line;
       d2_partial_q <= wr_partial_i[WrTrkW'(d1_idx_q)];
@@ -246,9 +287,7 @@ module svr_hif_disp
   logic d2_go;
   logic [PageIdxW-1:0] d2_page_idx;
   svr_lop_e d2_op;
-  logic d2_first;
-  logic [NumRdTrk-1:0] rd_first_done_q;
-  logic [NumWrTrk-1:0] wr_first_done_q;
+  svr_lop_t d2_lop;
 
   assign d2_entry    = region_i[d2_region_q];
   assign d2_page     = d2_line_q[HostLineW-1:LineIdxW];
@@ -267,7 +306,24 @@ module svr_hif_disp
     end
   end
 
-  assign d2_first = d2_wr_q ? !wr_first_done_q[WrTrkW'(d2_idx_q)] : !rd_first_done_q[d2_idx_q];
+  // The DRAM addresses add the page to the entry's bases directly, so no
+  // separate translate stage is needed.
+  always_comb begin
+    d2_lop.op = d2_op;
+    d2_lop.trk = d2_idx_q;
+    d2_lop.part = d2_part_q;
+    d2_lop.prio = d2_prio_q;
+    d2_lop.mode = d2_entry.mode;
+    d2_lop.region = d2_region_q;
+    d2_lop.page = d2_page_idx;
+    d2_lop.line = d2_line_q[LineIdxW-1:0];
+    d2_lop.mem_line = {
+      d2_entry.frame_base + MemFrameW'(d2_page) - MemFrameW'(d2_entry.base), d2_line_q[LineIdxW-1:0]
+    };
+    d2_lop.desc_line = {d2_entry.desc_base, {LineIdxW{1'b0}}} + MemLineW'(d2_page)
+                     - MemLineW'(d2_entry.base);
+    d2_lop.partial = d2_op == LopWrite && d2_partial_q && !d2_merged_q;
+  end
 
   assign credit_take = d2_go && d2_op == LopWrite;
   assign credit_take_part = d2_part_q;
@@ -281,102 +337,65 @@ module svr_hif_disp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      merged_q        <= '0;
-      rd_first_done_q <= '0;
-      wr_first_done_q <= '0;
+      merged_q <= '0;
     end else begin
       merged_q <= merged_q | wr_merged_set_i;
-      if (d2_go && d2_op != LopMerge) begin
-        if (d2_wr_q) begin
-          wr_first_done_q[WrTrkW'(d2_idx_q)] <= 1'b1;
-        end else begin
-          rd_first_done_q[d2_idx_q] <= 1'b1;
-        end
-      end
-      if (rd_alloc_i) begin
-        rd_first_done_q[rd_alloc_idx_i] <= 1'b0;
-      end
       if (wr_alloc_i) begin
-        wr_first_done_q[wr_alloc_idx_i] <= 1'b0;
-        merged_q[wr_alloc_idx_i]        <= 1'b0;
+        merged_q[wr_alloc_idx_i] <= 1'b0;
       end
     end
   end
 
-  // ==========================================================================
-  // Translate stage
-  // ==========================================================================
-  logic d3_valid_q;
-  svr_lop_t d3_op_q;
-  logic [MemFrameW-1:0] d3_frame_q;
-  logic [MemFrameW-1:0] d3_desc_q;
-  logic d3_first_q;
-  logic d3_merged_q;
+  // A line held for a region commit that falls outside the new entry is
+  // answered DECERR here, and logged like an admission DECERR.
+  logic err_valid_q;
+  svr_err_t err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d3_valid_q <= 1'b0;
-    end else if (!stall) begin
-      d3_valid_q <= d2_go;
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= decerr_rd_o || decerr_wr_o;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (d2_go) begin
-      d3_op_q.op        <= d2_op;
-      d3_op_q.trk       <= d2_idx_q;
-      d3_op_q.part      <= d2_part_q;
-      d3_op_q.prio      <= prio_i[d2_part_q];
-      d3_op_q.mode      <= d2_entry.mode;
-      d3_op_q.region    <= d2_region_q;
-      d3_op_q.page      <= d2_page_idx;
-      d3_op_q.line      <= d2_line_q[LineIdxW-1:0];
-      d3_op_q.mem_line  <= '0;
-      d3_op_q.desc_line <= '0;
-      d3_op_q.partial   <= d2_op == LopWrite && d2_partial_q && !d2_merged_q;
-      d3_frame_q        <= d2_entry.frame_base;
-      d3_desc_q         <= d2_entry.desc_base;
-      d3_first_q        <= d2_first && d2_op != LopMerge;
-      d3_merged_q       <= d2_merged_q;
+    if (decerr_rd_o || decerr_wr_o) begin
+      err_q.code   <= ErrDecerr;
+      err_q.part   <= d2_part_q;
+      err_q.region <= d2_region_q;
+      err_q.addr   <= {d2_line_q, {LineOffW{1'b0}}};
     end
   end
 
-  svr_lop_t d3_op;
-
-  always_comb begin
-    d3_op           = d3_op_q;
-    d3_op.mem_line  = {d3_frame_q + MemFrameW'(d3_op_q.page), d3_op_q.line};
-    d3_op.desc_line = {d3_desc_q, {LineIdxW{1'b0}}} + MemLineW'(d3_op_q.page);
-  end
+  assign err_valid_o = err_valid_q;
+  assign err_o       = err_q;
 
   // ==========================================================================
   // Output register
   // ==========================================================================
   svr_lop_t out_op_q;
-  logic out_first_q;
   logic out_merged_q;
-  logic fire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
     end else if (!stall) begin
-      out_valid_q <= d3_valid_q;
+      out_valid_q <= d2_go;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!stall && d3_valid_q) begin
-      out_op_q     <= d3_op;
-      out_first_q  <= d3_first_q;
-      out_merged_q <= d3_merged_q;
+    if (d2_go) begin
+      out_op_q     <= d2_lop;
+      out_merged_q <= d2_merged_q;
     end
   end
 
   // The buffers are read as the operation enters the output register, and
   // read again every stalled cycle so the data stays with it.
-  assign buf_rd_en_o   = stall || d3_valid_q;
-  assign buf_rd_addr_o = stall ? WrTrkW'(out_op_q.trk) : WrTrkW'(d3_op_q.trk);
+  assign buf_rd_en_o   = stall || d2_go;
+  assign buf_rd_addr_o = stall ? WrTrkW'(out_op_q.trk) : WrTrkW'(d2_idx_q);
 
   always_comb begin
     lcmp_wdata_o.strb = '0;
@@ -394,13 +413,8 @@ module svr_hif_disp
     end
   end
 
-  assign fire         = out_valid_q && lcmp_ready_i;
   assign lcmp_valid_o = out_valid_q;
   assign lcmp_op_o    = out_op_q;
-
-  assign disp_valid_o = fire && out_first_q;
-  assign disp_op_o    = out_op_q.op;
-  assign disp_part_o  = out_op_q.part;
 
   // ==========================================================================
   // In-flight operations per region
@@ -453,28 +467,33 @@ module svr_hif_disp
   assign busy_o = busy_q;
 
   // ==========================================================================
-  // Read fence
+  // Read fences
   // ==========================================================================
   // Every host read line is counted in the epoch current at its first
   // dispatch until it completes. A fence closes the current epoch and is
-  // done when that epoch's count drains.
+  // done when that epoch's count drains. Requests that arrive while a fence
+  // is open wait together for the next one, which closes the epoch they
+  // arrived in.
   logic [NumRdTrk-1:0] rd_counted_q;
   logic [NumRdTrk-1:0] rd_epoch_q;
   logic [1:0][RdTrkW:0] epoch_cnt_q;
   logic epoch_q;
   logic fence_active_q;
   logic fence_epoch_q;
-  logic fence_queued_q;
-  logic fence_done_q;
+  logic [NumEng-1:0] fence_eng_q;
+  logic [NumEng-1:0] fence_queued_q;
+  logic [NumEng-1:0] fence_done_q;
   logic count_up;
   logic count_down_comp;
   logic count_down_err;
   logic fence_drained;
+  logic [NumEng-1:0] fence_next;
 
   assign count_up        = d2_go && !d2_wr_q && !rd_counted_q[d2_idx_q];
   assign count_down_comp = rd_comp_valid_i && rd_counted_q[rd_comp_idx_i];
   assign count_down_err  = decerr_rd_o && rd_counted_q[d2_idx_q];
   assign fence_drained   = fence_active_q && epoch_cnt_q[fence_epoch_q] == '0;
+  assign fence_next      = fence_queued_q | fence_req_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -484,8 +503,9 @@ module svr_hif_disp
       epoch_q        <= 1'b0;
       fence_active_q <= 1'b0;
       fence_epoch_q  <= 1'b0;
-      fence_queued_q <= 1'b0;
-      fence_done_q   <= 1'b0;
+      fence_eng_q    <= '0;
+      fence_queued_q <= '0;
+      fence_done_q   <= '0;
     end else begin
       for (int unsigned e = 0; e < 2; e++) begin
         epoch_cnt_q[e] <= epoch_cnt_q[e]
@@ -504,20 +524,22 @@ module svr_hif_disp
         rd_epoch_q[d2_idx_q]   <= epoch_q;
       end
 
-      fence_done_q <= fence_drained;
+      fence_done_q <= fence_drained ? fence_eng_q : '0;
       if (fence_drained) begin
-        fence_active_q <= fence_queued_q || fence_req_i;
-        fence_queued_q <= 1'b0;
-        if (fence_queued_q || fence_req_i) begin
+        fence_active_q <= fence_next != '0;
+        fence_eng_q    <= fence_next;
+        fence_queued_q <= '0;
+        if (fence_next != '0) begin
           fence_epoch_q <= epoch_q;
           epoch_q       <= !epoch_q;
         end
-      end else if (fence_req_i && !fence_active_q) begin
+      end else if (fence_req_i != '0 && !fence_active_q) begin
         fence_active_q <= 1'b1;
+        fence_eng_q    <= fence_req_i;
         fence_epoch_q  <= epoch_q;
         epoch_q        <= !epoch_q;
-      end else if (fence_req_i) begin
-        fence_queued_q <= 1'b1;
+      end else begin
+        fence_queued_q <= fence_queued_q | fence_req_i;
       end
     end
   end

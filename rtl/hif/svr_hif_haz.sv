@@ -31,7 +31,11 @@ module svr_hif_haz
     output logic [  WrTrkW-1:0] wr_ret_idx_o,
 
     output logic [NumRdTrk-1:0][HostLineW-1:0] rd_line_o,
-    output logic [NumWrTrk-1:0][HostLineW-1:0] wr_line_o
+    output logic [NumWrTrk-1:0][HostLineW-1:0] wr_line_o,
+
+    // the operation ordered three cycles ago linked with nothing to wait for
+    output logic rd_fresh_o,
+    output logic wr_fresh_o
 );
 
   // Previous-operation pointer: class bit above the tracker index
@@ -465,6 +469,25 @@ module svr_hif_haz
       wr_line_q[ord_wr_idx_i] <= ord_wr_line_i;
     end
   end
+
+  // ==========================================================================
+  // Fresh clearance
+  // ==========================================================================
+  logic rd_fresh_q;
+  logic wr_fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_fresh_q <= 1'b0;
+      wr_fresh_q <= 1'b0;
+    end else begin
+      rd_fresh_q <= rd_link && !rd_pw_valid;
+      wr_fresh_q <= wr_link && !wr_has_prev;
+    end
+  end
+
+  assign rd_fresh_o     = rd_fresh_q;
+  assign wr_fresh_o     = wr_fresh_q;
 
   // ==========================================================================
   // Outputs

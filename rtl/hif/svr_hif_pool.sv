@@ -8,8 +8,7 @@ module svr_hif_pool
     parameter int unsigned NumTrk = 128,
     parameter int unsigned FreePorts = 1,
     localparam int unsigned IdxW = $clog2(NumTrk),
-    localparam int unsigned CntW = IdxW + 1,
-    localparam logic [CntW:0] Margin = (CntW + 1)'(FreePorts)
+    localparam int unsigned CntW = IdxW + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -48,6 +47,7 @@ module svr_hif_pool
   logic [CntW-1:0] head_used;
   logic under_min;
   logic above_reserve;
+  logic signed [CntW+PartW:0] others_now;
 
   // ==========================================================================
   // Free bitmap and prefetched candidate
@@ -132,8 +132,20 @@ module svr_hif_pool
   // ==========================================================================
   // Reserved minimums of the other partitions
   // ==========================================================================
-  // Registered, so it lags by a cycle. Every release in that cycle can raise
-  // a deficit by one, and the grant check adds that margin.
+  // The sum of deficits is registered, so it describes last cycle's counts.
+  // The change that last cycle's grant and releases made to each deficit is
+  // registered beside it, which makes the check exact. Each change is
+  // chosen by the net count step from values prepared before the grant is
+  // known.
+  localparam int unsigned StepW = 3;
+  localparam int unsigned SumW = CntW + PartW + 1;
+
+  logic [NumPart-1:0][FreePorts:0] part_frees;
+  logic [NumPart-1:0][StepW-1:0] delta_d;
+  logic [NumPart-1:0][StepW-1:0] delta_q;
+  logic [SumW-1:0] delta_sum_d;
+  logic [SumW-1:0] delta_sum_q;
+
   always_comb begin
     deficit_sum = '0;
     for (int unsigned p = 0; p < NumPart; p++) begin
@@ -142,13 +154,52 @@ module svr_hif_pool
     end
   end
 
+  always_comb begin
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      part_frees[p] = '0;
+      for (int unsigned f = 0; f < FreePorts; f++) begin
+        part_frees[p] = part_frees[p] + (FreePorts + 1)'(free_valid_i[f]
+                                                          && owner_q[free_idx_i[f]] == PartW'(p));
+      end
+    end
+  end
+
+  // Net step c = grant - releases. A step of +1 lowers a deficit while the
+  // count is below the minimum, and a step of -j raises it once for each
+  // i <= j with the count below the minimum plus i.
+  always_comb begin
+    delta_sum_d = '0;
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      logic take;
+      logic [FreePorts:0] drop;
+      take = grant && req_part_i == PartW'(p);
+      drop = part_frees[p] - (FreePorts + 1)'(take);
+      delta_d[p] = '0;
+      if (take && part_frees[p] == '0) begin
+        delta_d[p] = (used_q[p] < part_min_i[p]) ? '1 : '0;
+      end else begin
+        for (int unsigned i = 1; i <= FreePorts; i++) begin
+          if (drop >= (FreePorts + 1)'(i)
+              && (CntW + 1)'(used_q[p]) < (CntW + 1)'(part_min_i[p]) + (CntW + 1)'(i)) begin
+            delta_d[p] = delta_d[p] + 1'b1;
+          end
+        end
+      end
+      delta_sum_d = delta_sum_d + SumW'($signed(delta_d[p]));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      others_q <= '0;
+      others_q    <= '0;
+      delta_q     <= '0;
+      delta_sum_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NumPart; p++) begin
         others_q[p] <= CntW'(deficit_sum - (CntW + PartW)'(deficit[p]));
       end
+      delta_q     <= delta_d;
+      delta_sum_q <= delta_sum_d;
     end
   end
 
@@ -157,7 +208,14 @@ module svr_hif_pool
   // ==========================================================================
   assign head_used = used_q[req_part_i];
   assign under_min = head_used < part_min_i[req_part_i];
-  assign above_reserve = (CntW + 1)'(free_cnt_q) > (CntW + 1)'(others_q[req_part_i]) + Margin;
+  assign others_now = $signed(
+      SumW'(others_q[req_part_i])
+  ) + $signed(
+      delta_sum_q
+  ) - $signed(
+      SumW'($signed(delta_q[req_part_i]))
+  );
+  assign above_reserve = $signed(SumW'(free_cnt_q)) > others_now;
 
   assign grant_ok_o  = cand_valid_q && (head_used < part_max_i[req_part_i])
                     && (under_min || above_reserve);

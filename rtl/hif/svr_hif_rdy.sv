@@ -18,8 +18,10 @@ module svr_hif_rdy
     input logic [RegionW-1:0] alloc_region_i,
     input logic               alloc_need_i,
 
-    // hazard permission
+    // hazard permission, and clearance at first link of the tracker
+    // allocated three cycles ago
     input logic [NumTrk-1:0] clear_i,
+    input logic              fresh_i,
 
     // dispatcher
     output logic [NumPart-1:0]           nonempty_o,
@@ -63,9 +65,44 @@ module svr_hif_rdy
   logic [IdxW-1:0] push_idx;
   logic [PartW-1:0] push_part;
 
+  // ==========================================================================
+  // Fresh trackers bypass an empty list
+  // ==========================================================================
+  // A tracker that links with nothing to wait for is offered to the
+  // dispatcher in its first clear cycle when its partition's list is empty.
+  // It is kept out of the push pick in that cycle and pushed a cycle later
+  // if it was not taken.
+  localparam int unsigned FreshStages = 3;
+
+  logic [FreshStages-1:0] age_valid_q;
+  logic [FreshStages-1:0][IdxW-1:0] age_idx_q;
+  logic [FreshStages-1:0][PartW-1:0] age_part_q;
+  logic fast_valid;
+  logic [IdxW-1:0] fast_idx;
+  logic [PartW-1:0] fast_part;
+  logic [NumPart-1:0] nonempty_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_valid_q <= '0;
+    end else begin
+      age_valid_q <= {age_valid_q[FreshStages-2:0], alloc_i && alloc_need_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    age_idx_q  <= {age_idx_q[FreshStages-2:0], alloc_idx_i};
+    age_part_q <= {age_part_q[FreshStages-2:0], alloc_part_i};
+  end
+
+  assign fast_idx   = age_idx_q[FreshStages-1];
+  assign fast_part  = age_part_q[FreshStages-1];
+  assign fast_valid = age_valid_q[FreshStages-1] && fresh_i && !nonempty_q[fast_part];
+
   always_comb begin
     for (int unsigned t = 0; t < NumTrk; t++) begin
-      want[t] = need_q[t] && (loc_q[t] == LocIdle) && clear_i[t];
+      want[t] = need_q[t] && (loc_q[t] == LocIdle) && clear_i[t]
+             && !(fast_valid && fast_idx == IdxW'(t));
     end
   end
 
@@ -85,7 +122,6 @@ module svr_hif_rdy
   // ==========================================================================
   // Linked lists, one per partition
   // ==========================================================================
-  logic [NumPart-1:0] nonempty_q;
   logic [NumPart-1:0][IdxW-1:0] head_q;
   logic [NumPart-1:0][IdxW-1:0] tail_q;
   logic [IdxW-1:0] next_q[NumTrk];
@@ -93,9 +129,12 @@ module svr_hif_rdy
   logic pop_single;
   logic push_append;
 
-  assign pop_idx     = head_q[pop_part_i];
-  assign pop_single  = head_q[pop_part_i] == tail_q[pop_part_i];
-  assign push_append = nonempty_q[push_part] && !(pop_i && pop_part_i == push_part && pop_single);
+  logic pop_list;
+
+  assign pop_list = pop_i && nonempty_q[pop_part_i];
+  assign pop_idx = nonempty_q[pop_part_i] ? head_q[pop_part_i] : fast_idx;
+  assign pop_single = head_q[pop_part_i] == tail_q[pop_part_i];
+  assign push_append = nonempty_q[push_part] && !(pop_list && pop_part_i == push_part && pop_single);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -103,7 +142,7 @@ module svr_hif_rdy
       head_q     <= '0;
       tail_q     <= '0;
     end else begin
-      if (pop_i) begin
+      if (pop_list) begin
         head_q[pop_part_i] <= next_q[pop_idx];
         if (pop_single) begin
           nonempty_q[pop_part_i] <= 1'b0;
@@ -187,8 +226,13 @@ module svr_hif_rdy
     end
   end
 
-  assign nonempty_o = nonempty_q;
-  assign head_o     = head_q;
-  assign region_o   = region_q;
+  always_comb begin
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      nonempty_o[p] = nonempty_q[p] || (fast_valid && fast_part == PartW'(p));
+      head_o[p]     = nonempty_q[p] ? head_q[p] : fast_idx;
+    end
+  end
+
+  assign region_o = region_q;
 
 endmodule
