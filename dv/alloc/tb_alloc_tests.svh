@@ -1,0 +1,477 @@
+// ============================================================================
+// tb_alloc_tests.svh : svr_alloc unit tests
+// ============================================================================
+
+// ============================================================================
+// Helpers
+// ============================================================================
+// Four active partitions, reservations kept below quota less headroom
+task automatic setup_parts(input int shared_frames, input int shared_chunks);
+  int fq[4] = '{40, 30, 60, 25};
+  int fr[4] = '{10, 0, 20, 5};
+  int cq[4] = '{120, 80, 200, 60};
+  int cr[4] = '{30, 0, 40, 10};
+  int fbase;
+  int cbase;
+  for (int p = 0; p < 4; p++) set_part(p, fq[p], fr[p], cq[p], cr[p]);
+  fbase = 'h1000;
+  cbase = 'h20000;
+  for (int p = 0; p < 4; p++) begin
+    if (fr[p] > 0) push_range(1'b0, p, fbase, fr[p]);
+    if (cr[p] > 0) push_range(1'b1, p, cbase, cr[p]);
+    fbase += fr[p];
+    cbase += cr[p];
+  end
+  push_range(1'b0, ListShared, fbase, shared_frames);
+  push_range(1'b1, ListShared, cbase, shared_chunks);
+  wait_idle();
+endtask
+
+// Random engine requests, takes and frees over the active partitions
+task automatic traffic(input int cycles, input int parts);
+  for (int c = 0; c < cycles; c++) begin
+    @(negedge clk);
+    for (int e = 0; e < NumEng; e++) begin
+      if (eng_todo[e].size() < 3 && $urandom_range(99) < 40) begin
+        svr_areq_t q;
+        q.chunk = 1'($urandom_range(1));
+        q.part  = PartW'($urandom_range(parts - 1));
+        q.grow  = 1'($urandom_range(1));
+        q.half  = 1'($urandom_range(1));
+        eng_todo[e].push_back(q);
+      end
+    end
+    if ($urandom_range(99) < 25) begin
+      int s;
+      int pool;
+      int p;
+      s    = $urandom_range(NumFreeSrc - 1);
+      pool = $urandom_range(1);
+      p    = $urandom_range(parts - 1);
+      if (free_todo[s].size() < 2) free_some(s, pool, p, $urandom_range(8, 1));
+    end
+  end
+endtask
+
+task automatic free_all(input int parts);
+  for (int pool = 0; pool < NumPool; pool++) begin
+    for (int p = 0; p < parts; p++) begin
+      while (held[pool][p].size() > 0) begin
+        int s;
+        s = $urandom_range(NumFreeSrc - 1);
+        free_some(s, pool, p, 8);
+        while (free_todo[s].size() > 2) @(posedge clk);
+      end
+    end
+  end
+endtask
+
+task automatic expect_count(input int n_ok, input int got, input string what);
+  if (n_ok != got) fail($sformatf("%s: %0d allocations succeeded, expected %0d", what, got, n_ok));
+endtask
+
+// Allocate until the first refusal and return the number that succeeded
+task automatic drain(input int e, input bit chunk, input int p, input bit grow, input int max,
+                     output int n);
+  svr_arsp_t r;
+  n = 0;
+  for (int i = 0; i < max; i++) begin
+    alloc_one(e, chunk, p, grow, 1'($urandom_range(1)), r);
+    if (!r.ok) break;
+    n++;
+  end
+endtask
+
+// ============================================================================
+// Tests
+// ============================================================================
+task automatic test_random();
+  setup_parts(150, 400);
+  take_pct = 20;
+  traffic(12000, 4);
+  take_pct = 0;
+  wait_idle();
+  free_all(4);
+  wait_idle(200);
+  do_sync();
+  read_stacks(1'b1);
+  // allocation after a sync refills from DRAM
+  take_pct = 20;
+  traffic(3000, 4);
+  take_pct = 0;
+  wait_idle();
+  free_all(4);
+  wait_idle(200);
+  do_sync();
+  read_stacks(1'b1);
+endtask
+
+// Reserved capacity is never lent, also while the own list is still empty
+task automatic test_reserve();
+  int n;
+  set_part(0, 40, 20, 100, 30);
+  set_part(1, 200, 0, 400, 0);
+  push_range(1'b0, 0, 'h100, 20);
+  push_range(1'b0, ListShared, 'h200, 50);
+  push_range(1'b1, ListShared, 'h4000, 130);
+  wait_idle();
+  drain(1, 1'b0, 1, 1'b1, 200, n);
+  expect_count(50, n, "partition 1 frames, own list of 0 full");
+  drain(1, 1'b1, 1, 1'b1, 400, n);
+  expect_count(100, n, "partition 1 chunks, owed 30 to partition 0");
+  drain(0, 1'b0, 0, 1'b1, 40, n);
+  expect_count(20, n, "partition 0 frames up to its reservation");
+  drain(0, 1'b1, 0, 1'b1, 100, n);
+  expect_count(30, n, "partition 0 chunks up to its reservation");
+  wait_idle();
+  free_all(2);
+  wait_idle(200);
+  do_sync();
+  read_stacks(1'b1);
+endtask
+
+// A reservation raised while another partition drains the shared list
+task automatic test_raise();
+  int n;
+  set_part(0, 60, 10, 200, 20);
+  set_part(1, 200, 0, 400, 0);
+  push_range(1'b0, 0, 'h100, 10);
+  push_range(1'b0, ListShared, 'h200, 60);
+  push_range(1'b1, 0, 'h4000, 20);
+  push_range(1'b1, ListShared, 'h5000, 100);
+  wait_idle();
+  if (frame_avail < 30 || chunk_avail < 50) fail("avail too small for the raise");
+  // the raise and the other partition's requests arrive together
+  @(negedge clk);
+  part_cfg[0].frame_rsv = 40;
+  part_cfg[0].chunk_rsv = 70;
+  for (int i = 0; i < 60; i++) begin
+    svr_areq_t q;
+    q = '{chunk: 1'b0, part: PartW'(1), grow: 1'b1, half: 1'b0};
+    eng_todo[1].push_back(q);
+  end
+  for (int i = 0; i < 100; i++) begin
+    svr_areq_t q;
+    q = '{chunk: 1'b1, part: PartW'(1), grow: 1'b1, half: 1'($urandom_range(1))};
+    eng_todo[0].push_back(q);
+  end
+  wait_idle();
+  n = 0;
+  foreach (eng_done[1][i]) n += int'(eng_done[1][i].ok);
+  expect_count(30, n, "partition 1 frames after the raise");
+  n = 0;
+  foreach (eng_done[0][i]) n += int'(eng_done[0][i].ok);
+  expect_count(50, n, "partition 1 chunks after the raise");
+  if (frame_avail != 0 || chunk_avail != 0) fail("avail not zero after the drain");
+  drain(0, 1'b0, 0, 1'b1, 60, n);
+  expect_count(40, n, "partition 0 frames after the raise");
+  drain(0, 1'b1, 0, 1'b1, 200, n);
+  expect_count(70, n, "partition 0 chunks after the raise");
+  wait_idle();
+  free_all(2);
+  wait_idle(200);
+  do_sync();
+  read_stacks(1'b1);
+endtask
+
+// Growth stops at quota less headroom, repack allocations use the headroom
+task automatic test_headroom();
+  int n;
+  set_part(2, 20, 0, 50, 0);
+  push_range(1'b0, ListShared, 'h300, 100);
+  push_range(1'b1, ListShared, 'h6000, 200);
+  wait_idle();
+  if (!offer_valid[2]) fail("no growth frame offered below the limit");
+  drain(0, 1'b0, 2, 1'b1, 100, n);
+  expect_count(20 - MoveHeadFrames, n, "growth frames");
+  wait_idle();
+  if (offer_valid[2]) fail("growth frame offered at quota less headroom");
+  drain(0, 1'b0, 2, 1'b0, 100, n);
+  expect_count(MoveHeadFrames, n, "repack frames in the headroom");
+  drain(1, 1'b1, 2, 1'b1, 100, n);
+  expect_count(50 - MoveHeadChunks, n, "growth chunks");
+  drain(1, 1'b1, 2, 1'b0, 100, n);
+  expect_count(MoveHeadChunks, n, "repack chunks in the headroom");
+  if (used_frames[2] != 20 || used_chunks[2] != 50) fail("use counters");
+  wait_idle();
+  free_all(3);
+  wait_idle(200);
+  do_sync();
+  read_stacks(1'b1);
+endtask
+
+// Chunk k of a page comes from half k mod 2
+task automatic test_halves();
+  svr_arsp_t r;
+  int        n;
+  set_part(0, 10, 0, 300, 0);
+  push_range(1'b1, ListShared, 'h8000, 256);
+  wait_idle();
+  for (int k = 0; k < 140; k++) begin
+    alloc_one(k % 2, 1'b1, 0, 1'b1, 1'(k % 2), r);
+    if (!r.ok) fail("chunk refused");
+    if (chunk_half(r.ptr) != 1'(k % 2)) fail($sformatf("chunk %0d from the wrong half", k));
+  end
+  wait_idle();
+  free_all(1);
+  wait_idle(200);
+  do_sync();
+  read_stacks(1'b1);
+
+  // bank select below the chunk: every chunk in half 0, half 1 served from it
+  init_cfg();
+  bank_lsb = 6'd6;
+  reset_dut();
+  set_part(0, 10, 0, 300, 0);
+  push_range(1'b1, ListShared, 'h8000, 100);
+  wait_idle();
+  drain(0, 1'b1, 0, 1'b1, 300, n);
+  expect_count(100, n, "chunks with the bank bit below the chunk");
+  wait_idle();
+  free_all(1);
+  wait_idle(200);
+  do_sync();
+  read_stacks(1'b1);
+endtask
+
+// Range pushes land bottom first, without use counts
+task automatic test_push();
+  int        lost;
+  int        cnt;
+  longint unsigned area;
+  // a reservation of 37 keeps the entries in the own list of partition 3
+  set_part(3, 40, 37, 0, 0);
+  push_range(1'b0, 3, 'h200, 37);
+  push_range(1'b1, ListShared, 'h5000, 100);
+  push_range(1'b0, ListShared, 'h900, 0);
+  wait_idle();
+  do_sync();
+  read_stacks(1'b1);
+  @(negedge clk);
+  sel = StackW'(3);
+  repeat (3) @(posedge clk);
+  cnt = int'(sel_count);
+  lost = int'(sel_lost);
+  if (cnt != 37 || lost != 0) fail($sformatf("stack 3 holds %0d, lost %0d", cnt, lost));
+  area = (longint'(pool_cfg.stack_base) * 4096 + (longint'(3) << (pool_cfg.stack_shift + 2))) >> 2;
+  for (int i = 0; i < 37; i++) begin
+    if (dram[area+i] != 32'((32'h200 + i) * 8)) fail($sformatf("stack 3 entry %0d", i));
+  end
+  for (int p = 0; p < NumPart; p++) begin
+    if (used_frames[p] != 0 || used_chunks[p] != 0) fail("push changed a use counter");
+  end
+endtask
+
+// Deep stacks filled and spilled under slow, backpressured DRAM
+task automatic test_spill_fill();
+  int           n;
+  longint       start;
+  longint       worst;
+  ms_lat_min    = 80;
+  ms_lat_max    = 200;
+  ms_ready_pct  = 30;
+  set_part(1, 4000, 0, 4000, 0);
+  push_range(1'b0, ListShared, 'h10000, 3000);
+  push_range(1'b1, ListShared, 'h40000, 3000);
+  wait_idle();
+  for (int round = 0; round < 2; round++) begin
+    worst = 0;
+    for (int i = 0; i < 1500; i++) begin
+      svr_arsp_t r;
+      start = cycle;
+      alloc_one(i % 2, 1'(i % 3 == 0), 1, 1'b1, 1'(i % 2), r);
+      if (!r.ok) fail("allocation refused");
+      if (cycle - start > worst) worst = cycle - start;
+      if (i % 7 == 0) free_some($urandom_range(2), $urandom_range(1), 1, 4);
+    end
+    $display("%s: round %0d, slowest allocation %0d cycles", test_name, round, worst);
+    if (worst > 1200) fail("allocation stalled beyond its bound");
+    free_all(2);
+    wait_idle(400);
+  end
+  do_sync();
+  read_stacks(1'b1);
+endtask
+
+// A spill write error stops the list and counts its entries as lost
+task automatic test_spill_err();
+  int        n;
+  int        lost;
+  svr_arsp_t r;
+  m_exact = 1'b0;
+  set_part(0, 40, 10, 100, 0);
+  set_part(1, 300, 0, 300, 0);
+  push_range(1'b0, 0, 'h100, 10);
+  wr_err_stack = ListShared;
+  push_range(1'b0, ListShared, 'h200, 120);
+  wait_idle(300);
+  if (err_log.size() != 1) fail($sformatf("%0d errors logged", err_log.size()));
+  if (err_log[0].code != ErrStack || longint'(err_log[0].addr) != err_addr[0]) begin
+    fail("error log code or address");
+  end
+  @(negedge clk);
+  sel = StackW'(ListShared);
+  repeat (3) @(posedge clk);
+  lost = int'(sel_lost);
+  if (sel_count != 0 || lost == 0) fail("stopped stack still holds entries");
+  // shared list stopped: partition 1 gets nothing, partition 0 its own list
+  alloc_one(0, 1'b0, 1, 1'b1, 1'b0, r);
+  if (r.ok) fail("allocation from a stopped list");
+  drain(0, 1'b0, 0, 1'b1, 40, n);
+  expect_count(10, n, "own list after the shared list stopped");
+  free_all(2);
+  wait_idle(300);
+  do_sync();
+  read_stacks(1'b0);
+endtask
+
+// A fill read error stops the list, its DRAM entries are lost
+task automatic test_fill_err();
+  int        n;
+  svr_arsp_t r;
+  m_exact = 1'b0;
+  set_part(1, 300, 0, 600, 0);
+  push_range(1'b1, ListShared, 'h8000, 400);
+  wait_idle(300);
+  rd_err_stack = NumList + 2 * ListShared;
+  drain(0, 1'b1, 1, 1'b0, 600, n);
+  wait_idle(300);
+  if (err_log.size() != 1 || err_log[0].code != ErrStack) fail("fill error not logged");
+  if (longint'(err_log[0].addr) != err_addr[0]) fail("fill error address");
+  if (n == 0 || n >= 400) fail($sformatf("%0d chunks allocated around the error", n));
+  free_all(2);
+  wait_idle(300);
+  do_sync();
+  read_stacks(1'b0);
+  // the other half still works after the frees
+  alloc_one(0, 1'b1, 1, 1'b0, 1'b1, r);
+  if (!r.ok) fail("half 1 refused after the half 0 error");
+endtask
+
+// Sync with requests waiting, then the stacks read back from DRAM
+task automatic test_sync();
+  setup_parts(100, 300);
+  take_pct = 10;
+  traffic(3000, 4);
+  take_pct = 0;
+  wait_idle();
+  // requests issued during the sync wait for it
+  @(negedge clk);
+  sync_req = 1'b1;
+  for (int i = 0; i < 6; i++) begin
+    svr_areq_t q;
+    q = '{chunk: 1'(i % 2), part: PartW'(i % 4), grow: 1'b0, half: 1'b0};
+    eng_todo[i % 2].push_back(q);
+  end
+  do @(posedge clk); while (!sync_done);
+  @(negedge clk);
+  sync_req = 1'b0;
+  wait_idle();
+  free_all(4);
+  wait_idle(200);
+  do_sync();
+  read_stacks(1'b1);
+endtask
+
+// Offers only when a growth frame may be taken, and a wake when one appears
+task automatic test_offer();
+  int n;
+  int wakes;
+  set_part(0, 20, 5, 0, 0);
+  set_part(1, 10, 0, 0, 0);
+  push_range(1'b0, 0, 'h100, 5);
+  push_range(1'b0, ListShared, 'h200, 6);
+  wait_idle();
+  take_manual = 1'b1;
+  if (!offer_valid[0] || !offer_valid[1] || |offer_valid[NumPart-1:2]) fail("offer vector");
+  // partition 1 takes until its offer stays low
+  n = 0;
+  for (int c = 0; c < 400; c++) begin
+    @(negedge clk);
+    if (offer_valid[1]) begin
+      take = 1'b1;
+      take_part = PartW'(1);
+      n++;
+    end
+    @(posedge clk);
+    #1 take = 1'b0;
+  end
+  expect_count(6, n, "partition 1 takes");
+  n = 0;
+  for (int c = 0; c < 400; c++) begin
+    @(negedge clk);
+    if (offer_valid[0]) begin
+      take = 1'b1;
+      take_part = PartW'(0);
+      n++;
+    end
+    @(posedge clk);
+    #1 take = 1'b0;
+  end
+  expect_count(5, n, "partition 0 takes");
+  take_manual = 1'b0;
+  wait_idle();
+  if (|offer_valid) fail("offer with no frame left");
+  // a free of partition 1 brings its offer back with a wake
+  wakes = 0;
+  free_some(0, PoolFrame, 1, 1);
+  for (int c = 0; c < 100; c++) begin
+    @(posedge clk);
+    wakes += int'(wake);
+  end
+  if (!offer_valid[1] || wakes == 0) fail("no offer or wake after a free");
+  free_all(2);
+  wait_idle(200);
+  do_sync();
+  read_stacks(1'b1);
+endtask
+
+// Reset in mid traffic, then a clean run
+task automatic test_reset();
+  setup_parts(100, 300);
+  take_pct = 20;
+  traffic(2000, 4);
+  take_pct = 0;
+  @(negedge clk);
+  rst_n = 1'b0;
+  #1;
+  if (|offer_valid || |rsp_valid || ms_valid || |req_ready || |free_ready || push_ready) begin
+    fail("valid or ready output high in reset");
+  end
+  for (int e = 0; e < NumEng; e++) begin
+    eng_todo[e].delete();
+    eng_open[e].delete();
+  end
+  for (int s = 0; s < NumFreeSrc; s++) free_todo[s].delete();
+  m_pend.delete();
+  dram.delete();
+  init_cfg();
+  reset_dut();
+  setup_parts(100, 300);
+  take_pct = 20;
+  traffic(3000, 4);
+  take_pct = 0;
+  wait_idle();
+  free_all(4);
+  wait_idle(200);
+  do_sync();
+  read_stacks(1'b1);
+endtask
+
+task automatic run_test();
+  case (test_name)
+    "alloc_random":     test_random();
+    "alloc_reserve":    test_reserve();
+    "alloc_raise":      test_raise();
+    "alloc_headroom":   test_headroom();
+    "alloc_halves":     test_halves();
+    "alloc_push":       test_push();
+    "alloc_spill_fill": test_spill_fill();
+    "alloc_spill_err":  test_spill_err();
+    "alloc_fill_err":   test_fill_err();
+    "alloc_sync":       test_sync();
+    "alloc_offer":      test_offer();
+    "alloc_reset":      test_reset();
+    default:            fail("unknown test");
+  endcase
+endtask

@@ -1,0 +1,473 @@
+// ============================================================================
+// svr_alloc.sv : frame and chunk allocator
+// ============================================================================
+
+module svr_alloc
+  import svr_pkg::*;
+  import svr_alloc_pkg::*;
+#(
+    parameter int unsigned LineEnt = StackLineEnt
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // configuration
+    input svr_pool_cfg_t                 csr_alloc_pool_i,
+    input svr_part_pool_t [NumPart-1:0] csr_alloc_part_i,
+    input logic           [        5:0] csr_alloc_bank_lsb_i,
+
+    // growth frames for the modify slot
+    output logic [NumPart-1:0]                 alloc_mdc_frame_valid_o,
+    output logic [NumPart-1:0][ChunkPtrW-1:0] alloc_mdc_frame_o,
+    input  logic                               mdc_alloc_frame_take_i,
+    input  logic [  PartW-1:0]                 mdc_alloc_frame_part_i,
+
+    // copy engines
+    input  logic      [NumEng-1:0] eng_alloc_req_valid_i,
+    output logic      [NumEng-1:0] eng_alloc_req_ready_o,
+    input  svr_areq_t [NumEng-1:0] eng_alloc_req_i,
+    output logic      [NumEng-1:0] alloc_eng_rsp_valid_o,
+    output svr_arsp_t [NumEng-1:0] alloc_eng_rsp_o,
+
+    // frees
+    input  logic      [NumFreeSrc-1:0] free_valid_i,
+    output logic      [NumFreeSrc-1:0] free_ready_o,
+    input  svr_free_t [NumFreeSrc-1:0] free_i,
+
+    // wake and usage
+    output logic                               alloc_hif_wake_o,
+    output logic [NumPart-1:0]                 alloc_tier_freed_o,
+    output logic [NumPart-1:0][FrameCntW-1:0] alloc_used_frames_o,
+    output logic [NumPart-1:0][ PoolCntW-1:0] alloc_used_chunks_o,
+
+    // commands and status
+    input  logic                  csr_alloc_push_valid_i,
+    output logic                  csr_alloc_push_ready_o,
+    input  svr_push_t             csr_alloc_push_i,
+    output logic                  alloc_csr_push_done_o,
+    input  logic                  csr_alloc_sync_req_i,
+    output logic                  alloc_csr_sync_done_o,
+    output logic [FrameCntW-1:0] alloc_csr_frame_avail_o,
+    output logic [ PoolCntW-1:0] alloc_csr_chunk_avail_o,
+    input  logic [   StackW-1:0] csr_alloc_sel_i,
+    output logic [ PoolCntW-1:0] alloc_csr_count_o,
+    output logic [ PoolCntW-1:0] alloc_csr_lost_o,
+
+    // scheduler lane
+    output logic       alloc_msch_valid_o,
+    input  logic       alloc_msch_ready_i,
+    output svr_dreq_t  alloc_msch_req_o,
+    output svr_wdata_t alloc_msch_wdata_o,
+    input  logic       msch_rd_valid_i,
+    input  svr_drd_t   msch_rd_i,
+    input  logic       msch_wr_valid_i,
+    input  svr_dwr_t   msch_wr_i,
+
+    // errors
+    output logic     alloc_csr_err_valid_o,
+    output svr_err_t alloc_csr_err_o
+);
+
+  localparam int unsigned PoolFrame = 0;
+  localparam int unsigned PoolChunk = 1;
+
+  // Readies stay low in reset
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Configuration per pool
+  // ==========================================================================
+  logic [1:0][NumPart-1:0][PoolCntW-1:0] quota;
+  logic [1:0][NumPart-1:0][PoolCntW-1:0] rsv;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      quota[PoolFrame][p] = PoolCntW'(csr_alloc_part_i[p].frame_quota);
+      rsv[PoolFrame][p]   = PoolCntW'(csr_alloc_part_i[p].frame_rsv);
+      quota[PoolChunk][p] = PoolCntW'(csr_alloc_part_i[p].chunk_quota);
+      rsv[PoolChunk][p]   = PoolCntW'(csr_alloc_part_i[p].chunk_rsv);
+    end
+  end
+
+  // ==========================================================================
+  // Engine request queues
+  // ==========================================================================
+  logic        [NumEng-1:0]      fifo_ready;
+  logic        [NumEng-1:0]      head_valid;
+  svr_areq_t   [NumEng-1:0]      head;
+  logic        [NumEng-1:0]      head_pop;
+  logic        [1:0][NumEng-1:0] pool_req_valid;
+  alloc_preq_t [NumEng-1:0]      pool_req;
+  logic        [1:0][NumEng-1:0] pool_req_ready;
+  logic        [1:0][NumEng-1:0] pool_rsp_valid;
+  svr_arsp_t   [1:0][NumEng-1:0] pool_rsp;
+
+  for (genvar e = 0; e < NumEng; e++) begin : g_eng
+    svr_fifo #(
+        .Width($bits(svr_areq_t)),
+        .Depth(2)
+    ) u_req_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (eng_alloc_req_valid_i[e] && live_q),
+        .in_ready_o (fifo_ready[e]),
+        .in_data_i  (eng_alloc_req_i[e]),
+        .out_valid_o(head_valid[e]),
+        .out_ready_i(head_pop[e]),
+        .out_data_o (head[e]),
+        .count_o    ()
+    );
+
+    assign eng_alloc_req_ready_o[e] = fifo_ready[e] && live_q;
+    assign pool_req_valid[PoolFrame][e] = head_valid[e] && !head[e].chunk;
+    assign pool_req_valid[PoolChunk][e] = head_valid[e] && head[e].chunk;
+    assign pool_req[e].part             = head[e].part;
+    assign pool_req[e].grow             = head[e].grow;
+    assign pool_req[e].half             = head[e].half;
+    assign head_pop[e] = pool_req_ready[PoolFrame][e] || pool_req_ready[PoolChunk][e];
+
+    assign alloc_eng_rsp_valid_o[e] = pool_rsp_valid[PoolFrame][e] ||
+                                      pool_rsp_valid[PoolChunk][e];
+    assign alloc_eng_rsp_o[e] = pool_rsp_valid[PoolFrame][e] ? pool_rsp[PoolFrame][e] :
+                                pool_rsp[PoolChunk][e];
+  end
+
+  // ==========================================================================
+  // Frees and range pushes
+  // ==========================================================================
+  logic [1:0]                free_entry_valid;
+  logic [1:0][    PartW-1:0] free_entry_part;
+  logic [1:0][ChunkPtrW-1:0] free_entry_ptr;
+  logic [1:0]                free_entry_ready;
+
+  logic [NumFreeSrc-1:0] free_ready;
+
+  assign free_ready_o = free_ready & {NumFreeSrc{live_q}};
+
+  svr_alloc_free u_free (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .free_valid_i (free_valid_i & {NumFreeSrc{live_q}}),
+      .free_ready_o (free_ready),
+      .free_i       (free_i),
+      .entry_valid_o(free_entry_valid),
+      .entry_part_o (free_entry_part),
+      .entry_ptr_o  (free_entry_ptr),
+      .entry_ready_i(free_entry_ready)
+  );
+
+  logic                 range_valid_q;
+  logic                 range_chunk_q;
+  logic [    ListW-1:0] range_list_q;
+  logic [ChunkPtrW-1:0] range_cur_q;
+  logic [ChunkPtrW-1:0] range_left_q;
+  logic                 range_done_q;
+  logic [1:0]           range_entry_valid;
+  logic [1:0]           range_entry_ready;
+  logic [ChunkPtrW-1:0] range_ptr;
+  logic                 range_step;
+
+  assign csr_alloc_push_ready_o = !range_valid_q && !range_done_q && live_q;
+  assign range_ptr = range_chunk_q ? range_cur_q : {range_cur_q[ChunkPtrW-4:0], 3'b000};
+  assign range_entry_valid[PoolFrame] = range_valid_q && !range_chunk_q;
+  assign range_entry_valid[PoolChunk] = range_valid_q && range_chunk_q;
+  assign range_step = |(range_entry_valid & range_entry_ready);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      range_valid_q <= 1'b0;
+      range_chunk_q <= 1'b0;
+      range_list_q  <= '0;
+      range_cur_q   <= '0;
+      range_left_q  <= '0;
+      range_done_q  <= 1'b0;
+    end else begin
+      range_done_q <= 1'b0;
+      if (csr_alloc_push_valid_i && csr_alloc_push_ready_o) begin
+        range_chunk_q <= csr_alloc_push_i.chunk;
+        range_list_q  <= csr_alloc_push_i.list;
+        range_cur_q   <= csr_alloc_push_i.base;
+        range_left_q  <= csr_alloc_push_i.count;
+        range_valid_q <= csr_alloc_push_i.count != '0;
+        range_done_q  <= csr_alloc_push_i.count == '0;
+      end else if (range_step) begin
+        range_cur_q  <= range_cur_q + 1'b1;
+        range_left_q <= range_left_q - 1'b1;
+        if (range_left_q == ChunkPtrW'(1)) begin
+          range_valid_q <= 1'b0;
+          range_done_q  <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign alloc_csr_push_done_o = range_done_q;
+
+  // ==========================================================================
+  // Sync
+  // ==========================================================================
+  logic       sync_q;
+  logic       sync_wait_low_q;
+  logic [1:0] pool_sync_done;
+  logic       sync_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q          <= 1'b0;
+      sync_wait_low_q <= 1'b0;
+      sync_done_q     <= 1'b0;
+    end else begin
+      sync_done_q <= 1'b0;
+      if (sync_q && &pool_sync_done) begin
+        sync_q          <= 1'b0;
+        sync_wait_low_q <= 1'b1;
+        sync_done_q     <= 1'b1;
+      end else if (!sync_q && !sync_wait_low_q && csr_alloc_sync_req_i) begin
+        sync_q <= 1'b1;
+      end
+      if (sync_wait_low_q && !csr_alloc_sync_req_i) begin
+        sync_wait_low_q <= 1'b0;
+      end
+    end
+  end
+
+  assign alloc_csr_sync_done_o = sync_done_q;
+
+  // ==========================================================================
+  // Pools
+  // ==========================================================================
+  logic       [1:0]                             xfer_valid;
+  logic       [1:0]                             xfer_ready;
+  svr_dreq_t  [1:0]                             xfer_req;
+  svr_wdata_t [1:0]                             xfer_wdata;
+  logic       [1:0]                             err_valid;
+  logic       [1:0]                             err_ready;
+  svr_err_t   [1:0]                             err;
+  logic       [1:0][NumPart-1:0][PoolCntW-1:0] used;
+  logic       [1:0][NumPart-1:0]               freed;
+  logic       [1:0][PoolCntW-1:0]              avail;
+  logic       [FrameStk-1:0][PoolCntW-1:0]      frame_depth;
+  logic       [FrameStk-1:0][PoolCntW-1:0]      frame_lost;
+  logic       [ChunkStk-1:0][PoolCntW-1:0]      chunk_depth;
+  logic       [ChunkStk-1:0][PoolCntW-1:0]      chunk_lost;
+  logic       [NumPart-1:0]                     offer_valid;
+  logic       [NumPart-1:0][ChunkPtrW-1:0]      offer;
+
+  svr_alloc_pool #(
+      .IsChunk(0),
+      .StkBase(0),
+      .Head   (MoveHeadFrames),
+      .LineEnt(LineEnt)
+  ) u_frame (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (csr_alloc_pool_i),
+      .quota_i        (quota[PoolFrame]),
+      .rsv_i          (rsv[PoolFrame]),
+      .bank_lsb_i     (csr_alloc_bank_lsb_i),
+      .req_valid_i    (pool_req_valid[PoolFrame]),
+      .req_i          (pool_req),
+      .req_ready_o    (pool_req_ready[PoolFrame]),
+      .rsp_valid_o    (pool_rsp_valid[PoolFrame]),
+      .rsp_o          (pool_rsp[PoolFrame]),
+      .take_i         (mdc_alloc_frame_take_i),
+      .take_part_i    (mdc_alloc_frame_part_i),
+      .offer_valid_o  (offer_valid),
+      .offer_o        (offer),
+      .free_valid_i   (free_entry_valid[PoolFrame]),
+      .free_part_i    (free_entry_part[PoolFrame]),
+      .free_ptr_i     (free_entry_ptr[PoolFrame]),
+      .free_ready_o   (free_entry_ready[PoolFrame]),
+      .push_valid_i   (range_entry_valid[PoolFrame]),
+      .push_list_i    (range_list_q),
+      .push_ptr_i     (range_ptr),
+      .push_ready_o   (range_entry_ready[PoolFrame]),
+      .sync_i         (sync_q),
+      .sync_done_o    (pool_sync_done[PoolFrame]),
+      .used_o         (used[PoolFrame]),
+      .freed_o        (freed[PoolFrame]),
+      .avail_o        (avail[PoolFrame]),
+      .depth_o        (frame_depth),
+      .lost_o         (frame_lost),
+      .xfer_valid_o   (xfer_valid[PoolFrame]),
+      .xfer_ready_i   (xfer_ready[PoolFrame]),
+      .xfer_req_o     (xfer_req[PoolFrame]),
+      .xfer_wdata_o   (xfer_wdata[PoolFrame]),
+      .msch_rd_valid_i(msch_rd_valid_i),
+      .msch_rd_i      (msch_rd_i),
+      .msch_wr_valid_i(msch_wr_valid_i),
+      .msch_wr_i      (msch_wr_i),
+      .err_valid_o    (err_valid[PoolFrame]),
+      .err_ready_i    (err_ready[PoolFrame]),
+      .err_o          (err[PoolFrame])
+  );
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the chunk pool has no offers
+  logic [NumPart-1:0]                chunk_offer_valid;
+  logic [NumPart-1:0][ChunkPtrW-1:0] chunk_offer;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  svr_alloc_pool #(
+      .IsChunk(1),
+      .StkBase(FrameStk),
+      .Head   (MoveHeadChunks),
+      .LineEnt(LineEnt)
+  ) u_chunk (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (csr_alloc_pool_i),
+      .quota_i        (quota[PoolChunk]),
+      .rsv_i          (rsv[PoolChunk]),
+      .bank_lsb_i     (csr_alloc_bank_lsb_i),
+      .req_valid_i    (pool_req_valid[PoolChunk]),
+      .req_i          (pool_req),
+      .req_ready_o    (pool_req_ready[PoolChunk]),
+      .rsp_valid_o    (pool_rsp_valid[PoolChunk]),
+      .rsp_o          (pool_rsp[PoolChunk]),
+      .take_i         (1'b0),
+      .take_part_i    ('0),
+      .offer_valid_o  (chunk_offer_valid),
+      .offer_o        (chunk_offer),
+      .free_valid_i   (free_entry_valid[PoolChunk]),
+      .free_part_i    (free_entry_part[PoolChunk]),
+      .free_ptr_i     (free_entry_ptr[PoolChunk]),
+      .free_ready_o   (free_entry_ready[PoolChunk]),
+      .push_valid_i   (range_entry_valid[PoolChunk]),
+      .push_list_i    (range_list_q),
+      .push_ptr_i     (range_ptr),
+      .push_ready_o   (range_entry_ready[PoolChunk]),
+      .sync_i         (sync_q),
+      .sync_done_o    (pool_sync_done[PoolChunk]),
+      .used_o         (used[PoolChunk]),
+      .freed_o        (freed[PoolChunk]),
+      .avail_o        (avail[PoolChunk]),
+      .depth_o        (chunk_depth),
+      .lost_o         (chunk_lost),
+      .xfer_valid_o   (xfer_valid[PoolChunk]),
+      .xfer_ready_i   (xfer_ready[PoolChunk]),
+      .xfer_req_o     (xfer_req[PoolChunk]),
+      .xfer_wdata_o   (xfer_wdata[PoolChunk]),
+      .msch_rd_valid_i(msch_rd_valid_i),
+      .msch_rd_i      (msch_rd_i),
+      .msch_wr_valid_i(msch_wr_valid_i),
+      .msch_wr_i      (msch_wr_i),
+      .err_valid_o    (err_valid[PoolChunk]),
+      .err_ready_i    (err_ready[PoolChunk]),
+      .err_o          (err[PoolChunk])
+  );
+
+  assign alloc_mdc_frame_valid_o = offer_valid;
+  assign alloc_mdc_frame_o       = offer;
+  assign alloc_tier_freed_o      = freed[PoolFrame];
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      alloc_used_frames_o[p] = FrameCntW'(used[PoolFrame][p]);
+      alloc_used_chunks_o[p] = used[PoolChunk][p];
+    end
+  end
+
+  // ==========================================================================
+  // Wake on a new offer
+  // ==========================================================================
+  logic [NumPart-1:0] offer_valid_q;
+  logic               wake_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_valid_q <= '0;
+      wake_q        <= 1'b0;
+    end else begin
+      offer_valid_q <= offer_valid;
+      wake_q        <= |(offer_valid & ~offer_valid_q);
+    end
+  end
+
+  assign alloc_hif_wake_o = wake_q;
+
+  // ==========================================================================
+  // Scheduler lane: a request is held until accepted
+  // ==========================================================================
+  logic lane_sel;
+  logic lane_sel_q;
+  logic lane_lock_q;
+  logic lane_last_q;
+
+  always_comb begin
+    if (lane_lock_q) begin
+      lane_sel = lane_sel_q;
+    end else if (xfer_valid[PoolFrame] && xfer_valid[PoolChunk]) begin
+      lane_sel = !lane_last_q;
+    end else begin
+      lane_sel = xfer_valid[PoolChunk];
+    end
+  end
+
+  assign alloc_msch_valid_o = xfer_valid[lane_sel];
+  assign alloc_msch_req_o   = xfer_req[lane_sel];
+  assign alloc_msch_wdata_o = xfer_wdata[lane_sel];
+  assign xfer_ready[PoolFrame] = alloc_msch_ready_i && !lane_sel;
+  assign xfer_ready[PoolChunk] = alloc_msch_ready_i && lane_sel;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_sel_q  <= 1'b0;
+      lane_lock_q <= 1'b0;
+      lane_last_q <= 1'b0;
+    end else begin
+      lane_sel_q  <= lane_sel;
+      lane_lock_q <= alloc_msch_valid_o && !alloc_msch_ready_i;
+      if (alloc_msch_valid_o && alloc_msch_ready_i) begin
+        lane_last_q <= lane_sel;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Errors and status
+  // ==========================================================================
+  assign err_ready[PoolFrame]  = 1'b1;
+  assign err_ready[PoolChunk]  = !err_valid[PoolFrame];
+  assign alloc_csr_err_valid_o = |err_valid;
+  assign alloc_csr_err_o       = err_valid[PoolFrame] ? err[PoolFrame] : err[PoolChunk];
+
+  logic [PoolCntW-1:0] count_q;
+  logic [PoolCntW-1:0] lost_q;
+  logic [FrameCntW-1:0] frame_avail_q;
+  logic [PoolCntW-1:0] chunk_avail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q       <= '0;
+      lost_q        <= '0;
+      frame_avail_q <= '0;
+      chunk_avail_q <= '0;
+    end else begin
+      frame_avail_q <= FrameCntW'(avail[PoolFrame]);
+      chunk_avail_q <= avail[PoolChunk];
+      count_q       <= '0;
+      lost_q        <= '0;
+      if (csr_alloc_sel_i < StackW'(FrameStk)) begin
+        count_q <= frame_depth[csr_alloc_sel_i[$clog2(FrameStk)-1:0]];
+        lost_q  <= frame_lost[csr_alloc_sel_i[$clog2(FrameStk)-1:0]];
+      end else if (csr_alloc_sel_i < StackW'(FrameStk + ChunkStk)) begin
+        count_q <= chunk_depth[$clog2(ChunkStk)'(csr_alloc_sel_i - StackW'(FrameStk))];
+        lost_q  <= chunk_lost[$clog2(ChunkStk)'(csr_alloc_sel_i - StackW'(FrameStk))];
+      end
+    end
+  end
+
+  assign alloc_csr_count_o       = count_q;
+  assign alloc_csr_lost_o        = lost_q;
+  assign alloc_csr_frame_avail_o = frame_avail_q;
+  assign alloc_csr_chunk_avail_o = chunk_avail_q;
+
+endmodule

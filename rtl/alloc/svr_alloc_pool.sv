@@ -1,0 +1,807 @@
+// ============================================================================
+// svr_alloc_pool.sv : one pool's lists, quotas and rebalancer
+// ============================================================================
+
+module svr_alloc_pool
+  import svr_pkg::*;
+  import svr_alloc_pkg::*;
+#(
+    parameter  int unsigned IsChunk = 0,
+    parameter  int unsigned StkBase = 0,
+    parameter  int unsigned Head    = MoveHeadFrames,
+    parameter  int unsigned LineEnt = StackLineEnt,
+    localparam int unsigned NumHalf = IsChunk ? 2 : 1,
+    localparam int unsigned NumStk  = NumList * NumHalf,
+    localparam int unsigned StkW    = $clog2(NumStk)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // configuration
+    input svr_pool_cfg_t                              cfg_i,
+    input logic          [NumPart-1:0][PoolCntW-1:0] quota_i,
+    input logic          [NumPart-1:0][PoolCntW-1:0] rsv_i,
+    input logic          [        5:0]               bank_lsb_i,
+
+    // engine requests, head of each engine's queue
+    input  logic        [NumEng-1:0] req_valid_i,
+    input  alloc_preq_t [NumEng-1:0] req_i,
+    output logic        [NumEng-1:0] req_ready_o,
+    output logic        [NumEng-1:0] rsp_valid_o,
+    output svr_arsp_t   [NumEng-1:0] rsp_o,
+
+    // growth frame offers (frame pool)
+    input  logic                               take_i,
+    input  logic [  PartW-1:0]                 take_part_i,
+    output logic [NumPart-1:0]                 offer_valid_o,
+    output logic [NumPart-1:0][ChunkPtrW-1:0] offer_o,
+
+    // frees and range pushes, one entry per cycle
+    input  logic                 free_valid_i,
+    input  logic [    PartW-1:0] free_part_i,
+    input  logic [ChunkPtrW-1:0] free_ptr_i,
+    output logic                 free_ready_o,
+    input  logic                 push_valid_i,
+    input  logic [    ListW-1:0] push_list_i,
+    input  logic [ChunkPtrW-1:0] push_ptr_i,
+    output logic                 push_ready_o,
+
+    // sync
+    input  logic sync_i,
+    output logic sync_done_o,
+
+    // status
+    output logic [NumPart-1:0][PoolCntW-1:0] used_o,
+    output logic [NumPart-1:0]               freed_o,
+    output logic [PoolCntW-1:0]              avail_o,
+    output logic [ NumStk-1:0][PoolCntW-1:0] depth_o,
+    output logic [ NumStk-1:0][PoolCntW-1:0] lost_o,
+
+    // line transfers
+    output logic       xfer_valid_o,
+    input  logic       xfer_ready_i,
+    output svr_dreq_t  xfer_req_o,
+    output svr_wdata_t xfer_wdata_o,
+    input  logic       msch_rd_valid_i,
+    input  svr_drd_t   msch_rd_i,
+    input  logic       msch_wr_valid_i,
+    input  svr_dwr_t   msch_wr_i,
+
+    // stack errors
+    output logic     err_valid_o,
+    input  logic     err_ready_i,
+    output svr_err_t err_o
+);
+
+  typedef logic signed [AcctW-1:0] acct_t;
+  typedef logic signed [3:0] step_t;
+
+  localparam int unsigned SharedBase = NumPart * NumHalf;
+  localparam int unsigned HoldSteps = NumPart + 5;
+  localparam int unsigned HoldW = $clog2(HoldSteps + 1);
+  localparam int unsigned EngIdxW = NumEng > 1 ? $clog2(NumEng) : 1;
+
+  // ==========================================================================
+  // Stacks
+  // ==========================================================================
+  logic                              pop;
+  logic        [  StkW-1:0]          pop_stk;
+  logic                              push;
+  logic        [  StkW-1:0]          push_stk;
+  logic        [ChunkPtrW-1:0]       push_data;
+  logic                              lost;
+  logic        [  StkW-1:0]          lost_stk;
+  logic        [NumStk-1:0]          top_valid;
+  logic        [NumStk-1:0][ChunkPtrW-1:0] top;
+  logic        [NumStk-1:0]          nonempty;
+  logic        [NumStk-1:0]          space;
+  logic        [NumStk-1:0]          stopped;
+  logic                              wr_busy;
+  logic                              stop_event;
+  logic                              stack_idle;
+  logic                              mirror;
+  logic                              mirror_done;
+  logic                              stack_err_valid;
+  logic        [  StkW-1:0]          stack_err_stk;
+  logic        [MemAddrW-1:0]        stack_err_addr;
+  logic                              sync_block;
+
+  svr_alloc_stack #(
+      .NumStk (NumStk),
+      .StkBase(StkBase),
+      .NumHalf(NumHalf),
+      .LineEnt(LineEnt)
+  ) u_stack (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .pop_i          (pop),
+      .pop_stk_i      (pop_stk),
+      .push_i         (push),
+      .push_stk_i     (push_stk),
+      .push_data_i    (push_data),
+      .lost_i         (lost),
+      .lost_stk_i     (lost_stk),
+      .top_valid_o    (top_valid),
+      .top_o          (top),
+      .nonempty_o     (nonempty),
+      .space_o        (space),
+      .stop_o         (stopped),
+      .depth_o        (depth_o),
+      .lost_o         (lost_o),
+      .wr_busy_o      (wr_busy),
+      .stop_event_o   (stop_event),
+      .sync_i         (sync_block),
+      .idle_o         (stack_idle),
+      .mirror_i       (mirror),
+      .mirror_done_o  (mirror_done),
+      .xfer_valid_o   (xfer_valid_o),
+      .xfer_ready_i   (xfer_ready_i),
+      .xfer_req_o     (xfer_req_o),
+      .xfer_wdata_o   (xfer_wdata_o),
+      .msch_rd_valid_i(msch_rd_valid_i),
+      .msch_rd_i      (msch_rd_i),
+      .msch_wr_valid_i(msch_wr_valid_i),
+      .msch_wr_i      (msch_wr_i),
+      .err_valid_o    (stack_err_valid),
+      .err_stk_o      (stack_err_stk),
+      .err_addr_o     (stack_err_addr)
+  );
+
+  function automatic logic [StkW-1:0] own_stk(input logic [PartW-1:0] part, input logic half);
+    return StkW'(32'(part) * NumHalf + (NumHalf > 1 ? 32'(half) : 0));
+  endfunction
+
+  function automatic logic [StkW-1:0] shared_stk(input logic half);
+    return StkW'(SharedBase + (NumHalf > 1 ? 32'(half) : 0));
+  endfunction
+
+  function automatic logic is_pos(input acct_t value);
+    return !value[AcctW-1] && value != '0;
+  endfunction
+
+  // Change of max(0, x) when x moves by step; the flags say x >= -1, 0, 1, 2
+  function automatic step_t owed_step(input logic ge_m1, input logic ge_0, input logic ge_1,
+                                      input logic ge_2, input step_t step);
+    step_t change;
+    unique case (step)
+      4'sd1:   change = ge_0 ? 4'sd1 : 4'sd0;
+      4'sd2:   change = ge_0 ? 4'sd2 : ge_m1 ? 4'sd1 : 4'sd0;
+      -4'sd1:  change = ge_1 ? -4'sd1 : 4'sd0;
+      -4'sd2:  change = ge_2 ? -4'sd2 : ge_1 ? -4'sd1 : 4'sd0;
+      default: change = 4'sd0;
+    endcase
+    return change;
+  endfunction
+
+  // ==========================================================================
+  // Chunk half of a pointer
+  // ==========================================================================
+  logic       half_en;
+  logic [4:0] half_bit;
+
+  assign half_en  = IsChunk != 0 && bank_lsb_i >= 6'd9 && bank_lsb_i < 6'(9 + ChunkPtrW);
+  assign half_bit = 5'(bank_lsb_i - 6'd9);
+
+  function automatic logic ptr_half(input logic [ChunkPtrW-1:0] ptr, input logic enable,
+                                    input logic [4:0] bit_index);
+    return enable && ptr[bit_index];
+  endfunction
+
+  // ==========================================================================
+  // Accounting state
+  // ==========================================================================
+  logic  [NumPart-1:0][PoolCntW-1:0] used_q;
+  acct_t [NumPart-1:0]               mr_q;        // reservation less use
+  acct_t [NumPart-1:0]               mg_q;        // quota less headroom less use
+  acct_t [NumPart-1:0]               mq_q;        // quota less use
+  acct_t [NumPart-1:0]               x_q;         // reservation less use less own entries
+  acct_t                             a_q;         // shared entries less owed
+  logic  [NumPart-1:0][PoolCntW-1:0] rsv_q;
+  logic  [NumPart-1:0][PoolCntW-1:0] quota_q;
+  acct_t [NumPart-1:0]               qh_q;
+  acct_t [NumPart-1:0]               own_sum_q;
+  acct_t                             sh_sum_q;
+  acct_t                             acc_q;
+  logic                              hold_q;
+  logic  [  HoldW-1:0]               step_q;
+
+  logic [NumPart-1:0] lt_rsv;
+  logic [NumPart-1:0] le_rsv;
+  logic [NumPart-1:0] grow_ok;
+  logic [NumPart-1:0] quota_ok;
+  logic [NumPart-1:0] x_ge_m1;
+  logic [NumPart-1:0] x_ge_0;
+  logic [NumPart-1:0] x_ge_1;
+  logic [NumPart-1:0] x_ge_2;
+  logic [NumPart-1:0] own_any;
+  logic               shared_any;
+  logic               a_pos;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      lt_rsv[p]   = is_pos(mr_q[p]);
+      le_rsv[p]   = !mr_q[p][AcctW-1];
+      grow_ok[p]  = is_pos(mg_q[p]);
+      quota_ok[p] = is_pos(mq_q[p]);
+      x_ge_0[p]   = !x_q[p][AcctW-1];
+      x_ge_m1[p]  = x_ge_0[p] || &x_q[p];
+      x_ge_1[p]   = is_pos(x_q[p]);
+      x_ge_2[p]   = x_ge_0[p] && |x_q[p][AcctW-2:1];
+      own_any[p]  = 1'b0;
+      for (int unsigned h = 0; h < NumHalf; h++) begin
+        own_any[p] = own_any[p] || nonempty[own_stk(PartW'(p), h[0])];
+      end
+    end
+    shared_any = 1'b0;
+    for (int unsigned h = 0; h < NumHalf; h++) begin
+      shared_any = shared_any || nonempty[shared_stk(h[0])];
+    end
+  end
+
+  assign a_pos = is_pos(a_q);
+
+  // ==========================================================================
+  // Allocation plan per partition, for growth (1) and repack (0)
+  // ==========================================================================
+  alloc_kind_e [NumPart-1:0][1:0] plan;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      for (int unsigned g = 0; g < 2; g++) begin
+        logic limit_ok;
+        limit_ok = g != 0 ? grow_ok[p] : quota_ok[p];
+        if (lt_rsv[p]) begin
+          plan[p][g] = own_any[p] ? KindOwn :
+                       limit_ok && shared_any ? KindOwnShared : KindFail;
+        end else begin
+          plan[p][g] = limit_ok && a_pos ? KindShared : KindFail;
+        end
+      end
+    end
+  end
+
+  // Stack of a planned allocation; the requested half when it holds entries
+  function automatic logic [StkW-1:0] plan_stk(input alloc_kind_e kind,
+                                               input logic [PartW-1:0] part, input logic half,
+                                               input logic [NumStk-1:0] filled);
+    logic [StkW-1:0] first;
+    logic [StkW-1:0] second;
+    first  = kind == KindOwn ? own_stk(part, half) : shared_stk(half);
+    second = kind == KindOwn ? own_stk(part, !half) : shared_stk(!half);
+    return (NumHalf == 1 || filled[first]) ? first : second;
+  endfunction
+
+  // ==========================================================================
+  // Pop lane: frame take, engine requests, rebalancer
+  // ==========================================================================
+  logic serve;
+
+  assign serve = !hold_q && !sync_i;
+
+  // engines
+  alloc_kind_e [NumEng-1:0]           eng_kind;
+  logic        [NumEng-1:0][StkW-1:0] eng_stk;
+  logic        [NumEng-1:0]           eng_can;
+  logic        [NumEng-1:0]           eng_gnt;
+  logic        [ EngIdxW-1:0]         eng_idx;
+  logic                               eng_any;
+  logic                               take_go;
+  logic        [NumPart-1:0][StkW-1:0] offer_stk_q;
+  alloc_kind_e [NumPart-1:0]          offer_kind_q;
+
+  assign take_go = IsChunk == 0 && take_i && serve;
+
+  always_comb begin
+    for (int unsigned e = 0; e < NumEng; e++) begin
+      eng_kind[e] = plan[req_i[e].part][req_i[e].grow];
+      eng_stk[e]  = plan_stk(eng_kind[e], req_i[e].part, req_i[e].half, nonempty);
+      eng_can[e]  = req_valid_i[e] && serve && !take_go &&
+                    (eng_kind[e] == KindFail || top_valid[eng_stk[e]]);
+    end
+  end
+
+  svr_rr_arb #(
+      .N(NumEng)
+  ) u_eng_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (eng_can),
+      .ack_i      (eng_any),
+      .gnt_o      (eng_gnt),
+      .gnt_idx_o  (eng_idx),
+      .gnt_valid_o(eng_any)
+  );
+
+  logic eng_pop;
+
+  assign eng_pop = eng_any && eng_kind[eng_idx] != KindFail;
+  assign req_ready_o = eng_gnt;
+
+  // rebalancer: shared to own while owed, own to shared while in surplus
+  logic [NumPart-1:0]           reb_cand;
+  logic [NumPart-1:0]           reb_to_own;
+  logic [NumPart-1:0][StkW-1:0] reb_src;
+  logic [NumPart-1:0][StkW-1:0] reb_dst;
+  logic [NumPart-1:0]           reb_gnt;
+  logic [  PartW-1:0]           reb_idx;
+  logic                         reb_any;
+  logic                         reb_go;
+  logic                         push_other;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      reb_cand[p]   = 1'b0;
+      reb_to_own[p] = x_ge_1[p];
+      reb_src[p]    = '0;
+      reb_dst[p]    = '0;
+      for (int h = NumHalf - 1; h >= 0; h--) begin
+        logic [StkW-1:0] own_s;
+        logic [StkW-1:0] sh_s;
+        own_s = own_stk(PartW'(p), h[0]);
+        sh_s  = shared_stk(h[0]);
+        if (x_ge_1[p] && top_valid[sh_s] && space[own_s]) begin
+          reb_cand[p] = 1'b1;
+          reb_src[p]  = sh_s;
+          reb_dst[p]  = own_s;
+        end else if (!x_ge_0[p] && top_valid[own_s] && space[sh_s]) begin
+          reb_cand[p] = 1'b1;
+          reb_src[p]  = own_s;
+          reb_dst[p]  = sh_s;
+        end
+      end
+    end
+  end
+
+  svr_rr_arb #(
+      .N(NumPart)
+  ) u_reb_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (reb_cand),
+      .ack_i      (reb_go),
+      .gnt_o      (reb_gnt),
+      .gnt_idx_o  (reb_idx),
+      .gnt_valid_o(reb_any)
+  );
+
+  assign reb_go = reb_any && serve && !take_go && !eng_any && !push_other && !wr_busy;
+
+  // ==========================================================================
+  // Push lane: frees, then range pushes
+  // ==========================================================================
+  logic            free_half;
+  logic            free_to_own;
+  logic [StkW-1:0] free_stk;
+  logic            free_lost;
+  logic            free_go;
+  logic [PartW-1:0] cmd_part;
+  logic            cmd_half;
+  logic            cmd_own;
+  logic            cmd_to_own;
+  logic [StkW-1:0] cmd_stk;
+  logic            cmd_lost;
+  logic            cmd_go;
+
+  always_comb begin
+    free_half   = ptr_half(free_ptr_i, half_en, half_bit);
+    free_to_own = le_rsv[free_part_i] && !stopped[own_stk(free_part_i, free_half)];
+    free_stk    = free_to_own ? own_stk(free_part_i, free_half) : shared_stk(free_half);
+    free_lost   = !free_to_own && stopped[shared_stk(free_half)];
+    free_go     = free_valid_i && serve && !wr_busy && (free_lost || space[free_stk]);
+
+    cmd_part    = PartW'(push_list_i);
+    cmd_half    = ptr_half(push_ptr_i, half_en, half_bit);
+    cmd_own     = push_list_i < ListW'(NumPart);
+    cmd_to_own  = cmd_own && !stopped[own_stk(cmd_part, cmd_half)];
+    cmd_stk     = cmd_to_own ? own_stk(cmd_part, cmd_half) : shared_stk(cmd_half);
+    cmd_lost    = !cmd_to_own && stopped[shared_stk(cmd_half)];
+    cmd_go      = push_valid_i && !free_valid_i && serve && !wr_busy &&
+                  (cmd_lost || space[cmd_stk]);
+  end
+
+  assign push_other   = free_valid_i || push_valid_i;
+  assign free_ready_o = free_go;
+  assign push_ready_o = cmd_go;
+
+  // ==========================================================================
+  // Lanes into the stacks
+  // ==========================================================================
+  always_comb begin
+    pop       = 1'b0;
+    pop_stk   = '0;
+    push      = 1'b0;
+    push_stk  = '0;
+    push_data = '0;
+    lost      = 1'b0;
+    lost_stk  = '0;
+    if (take_go) begin
+      pop     = 1'b1;
+      pop_stk = offer_stk_q[take_part_i];
+    end else if (eng_pop) begin
+      pop     = 1'b1;
+      pop_stk = eng_stk[eng_idx];
+    end else if (reb_go) begin
+      pop     = 1'b1;
+      pop_stk = reb_src[reb_idx];
+    end
+    if (free_go) begin
+      push      = !free_lost;
+      push_stk  = free_stk;
+      push_data = free_ptr_i;
+      lost      = free_lost;
+      lost_stk  = shared_stk(free_half);
+    end else if (cmd_go) begin
+      push      = !cmd_lost;
+      push_stk  = cmd_stk;
+      push_data = push_ptr_i;
+      lost      = cmd_lost;
+      lost_stk  = shared_stk(cmd_half);
+    end else if (reb_go) begin
+      push      = 1'b1;
+      push_stk  = reb_dst[reb_idx];
+      push_data = top[reb_src[reb_idx]];
+    end
+  end
+
+  // ==========================================================================
+  // Accounting of the two lanes
+  // ==========================================================================
+  // Pop lane: use +1 for an allocation; own -1 or shared -1 by kind. The
+  // rebalancer moves one entry between own and shared in both lanes, and is
+  // accounted here in full.
+  logic        pop_acct;
+  logic [PartW-1:0] pop_part;
+  step_t       pop_du;
+  step_t       pop_down;
+  step_t       pop_dsh;
+  logic        push_acct;
+  logic [PartW-1:0] push_part;
+  step_t       push_du;
+  step_t       push_down;
+  step_t       push_dsh;
+  alloc_kind_e pop_kind;
+
+  always_comb begin
+    pop_acct = 1'b0;
+    pop_part = '0;
+    pop_du   = '0;
+    pop_down = '0;
+    pop_dsh  = '0;
+    pop_kind = KindFail;
+    if (take_go) begin
+      pop_kind = offer_kind_q[take_part_i];
+      pop_part = take_part_i;
+    end else if (eng_pop) begin
+      pop_kind = eng_kind[eng_idx];
+      pop_part = req_i[eng_idx].part;
+    end
+    if (take_go || eng_pop) begin
+      pop_acct = 1'b1;
+      pop_du   = 4'sd1;
+      if (pop_kind == KindOwn) begin
+        pop_down = -4'sd1;
+      end else begin
+        pop_dsh = -4'sd1;
+      end
+    end else if (reb_go) begin
+      pop_acct = 1'b1;
+      pop_part = reb_idx;
+      pop_down = reb_to_own[reb_idx] ? 4'sd1 : -4'sd1;
+      pop_dsh  = reb_to_own[reb_idx] ? -4'sd1 : 4'sd1;
+    end
+
+    push_acct = 1'b0;
+    push_part = '0;
+    push_du   = '0;
+    push_down = '0;
+    push_dsh  = '0;
+    if (free_go) begin
+      push_acct = 1'b1;
+      push_part = free_part_i;
+      push_du   = -4'sd1;
+      push_down = free_to_own ? 4'sd1 : 4'sd0;
+      push_dsh  = (!free_to_own && !free_lost) ? 4'sd1 : 4'sd0;
+    end else if (cmd_go) begin
+      push_acct = cmd_to_own;
+      push_part = cmd_part;
+      push_down = cmd_to_own ? 4'sd1 : 4'sd0;
+      push_dsh  = (!cmd_to_own && !cmd_lost) ? 4'sd1 : 4'sd0;
+    end
+  end
+
+  step_t [NumPart-1:0] part_du;
+  step_t [NumPart-1:0] part_dx;
+  step_t               owed_change;
+  step_t               pop_dx;
+  step_t               push_dx;
+  acct_t               a_change;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      step_t down;
+      part_du[p] = '0;
+      down       = '0;
+      if (pop_acct && pop_part == PartW'(p)) begin
+        part_du[p] = part_du[p] + pop_du;
+        down       = down + pop_down;
+      end
+      if (push_acct && push_part == PartW'(p)) begin
+        part_du[p] = part_du[p] + push_du;
+        down       = down + push_down;
+      end
+      part_dx[p] = -part_du[p] - down;
+    end
+
+    pop_dx  = pop_acct ? -pop_du - pop_down : 4'sd0;
+    push_dx = push_acct ? -push_du - push_down : 4'sd0;
+    if (pop_acct && push_acct && pop_part == push_part) begin
+      owed_change = owed_step(x_ge_m1[pop_part], x_ge_0[pop_part], x_ge_1[pop_part],
+                              x_ge_2[pop_part], pop_dx + push_dx);
+    end else begin
+      owed_change = owed_step(x_ge_m1[pop_part], x_ge_0[pop_part], x_ge_1[pop_part],
+                              x_ge_2[pop_part], pop_dx) +
+                    owed_step(x_ge_m1[push_part], x_ge_0[push_part], x_ge_1[push_part],
+                              x_ge_2[push_part], push_dx);
+    end
+    a_change = AcctW'(pop_dsh + push_dsh - owed_change);
+  end
+
+  // ==========================================================================
+  // Counters, and their recomputation after a configuration change or a
+  // stack stop
+  // ==========================================================================
+  // depth sums, read once per recomputation
+  acct_t [NumPart-1:0] own_depth_sum;
+  acct_t               shared_depth_sum;
+  logic  [  PartW-1:0] owed_idx;
+
+  assign owed_idx = PartW'(step_q - HoldW'(4));
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      own_depth_sum[p] = '0;
+      for (int unsigned h = 0; h < NumHalf; h++) begin
+        own_depth_sum[p] = own_depth_sum[p] + AcctW'(depth_o[own_stk(PartW'(p), h[0])]);
+      end
+    end
+    shared_depth_sum = '0;
+    for (int unsigned h = 0; h < NumHalf; h++) begin
+      shared_depth_sum = shared_depth_sum + AcctW'(depth_o[shared_stk(h[0])]);
+    end
+  end
+
+  logic cfg_change;
+
+  always_comb begin
+    cfg_change = 1'b0;
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      if (rsv_i[p] != rsv_q[p] || quota_i[p] != quota_q[p]) begin
+        cfg_change = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q    <= '0;
+      mr_q      <= '0;
+      mg_q      <= '0;
+      mq_q      <= '0;
+      x_q       <= '0;
+      a_q       <= '0;
+      rsv_q     <= '0;
+      quota_q   <= '0;
+      qh_q      <= '0;
+      own_sum_q <= '0;
+      sh_sum_q  <= '0;
+      acc_q     <= '0;
+      hold_q    <= 1'b1;
+      step_q    <= '0;
+    end else begin
+      // lanes
+      for (int unsigned p = 0; p < NumPart; p++) begin
+        used_q[p] <= used_q[p] + PoolCntW'(part_du[p]);
+        mr_q[p]   <= mr_q[p] - AcctW'(part_du[p]);
+        mg_q[p]   <= mg_q[p] - AcctW'(part_du[p]);
+        mq_q[p]   <= mq_q[p] - AcctW'(part_du[p]);
+        x_q[p]    <= x_q[p] + AcctW'(part_dx[p]);
+      end
+      a_q <= a_q + a_change;
+
+      // recomputation, with no lane active
+      if ((cfg_change && step_q != '0) || stop_event) begin
+        hold_q <= 1'b1;
+        step_q <= '0;
+      end else if (hold_q) begin
+        step_q <= step_q + 1'b1;
+        if (step_q == '0) begin
+          rsv_q   <= rsv_i;
+          quota_q <= quota_i;
+        end
+        if (step_q == HoldW'(1)) begin
+          for (int unsigned p = 0; p < NumPart; p++) begin
+            qh_q[p] <= AcctW'(quota_q[p]) - AcctW'(Head);
+          end
+          own_sum_q <= own_depth_sum;
+          sh_sum_q  <= shared_depth_sum;
+        end
+        if (step_q == HoldW'(2)) begin
+          for (int unsigned p = 0; p < NumPart; p++) begin
+            mr_q[p] <= AcctW'(rsv_q[p]) - AcctW'(used_q[p]);
+            mg_q[p] <= qh_q[p] - AcctW'(used_q[p]);
+            mq_q[p] <= AcctW'(quota_q[p]) - AcctW'(used_q[p]);
+          end
+        end
+        if (step_q == HoldW'(3)) begin
+          for (int unsigned p = 0; p < NumPart; p++) begin
+            x_q[p] <= mr_q[p] - own_sum_q[p];
+          end
+          acc_q <= '0;
+        end
+        if (step_q >= HoldW'(4) && step_q < HoldW'(4 + NumPart)) begin
+          acc_q <= acc_q + (x_q[owed_idx][AcctW-1] ? '0 : x_q[owed_idx]);
+        end
+        if (step_q == HoldW'(4 + NumPart)) begin
+          a_q    <= sh_sum_q - acc_q;
+          hold_q <= 1'b0;
+          step_q <= '0;
+        end
+      end else if (cfg_change) begin
+        hold_q <= 1'b1;
+        step_q <= '0;
+      end
+    end
+  end
+
+  assign used_o  = used_q;
+  assign avail_o = a_q[AcctW-1] ? '0 : PoolCntW'(a_q);
+
+  // ==========================================================================
+  // Engine responses
+  // ==========================================================================
+  logic      [NumEng-1:0] rsp_valid_q;
+  svr_arsp_t [NumEng-1:0] rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= '0;
+      rsp_q       <= '0;
+    end else begin
+      rsp_valid_q <= eng_gnt & {NumEng{eng_any}};
+      if (eng_any) begin
+        rsp_q[eng_idx].ok  <= eng_pop;
+        rsp_q[eng_idx].ptr <= eng_pop ? top[eng_stk[eng_idx]] : '0;
+      end
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_o       = rsp_q;
+
+  // frame charged to a partition was freed
+  logic [NumPart-1:0] freed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freed_q <= '0;
+    end else begin
+      freed_q <= '0;
+      if (free_go) begin
+        freed_q[free_part_i] <= 1'b1;
+      end
+    end
+  end
+
+  assign freed_o = freed_q;
+
+  // ==========================================================================
+  // Growth frame offers
+  // ==========================================================================
+  // An offer is the current top of the stack a growth allocation would pop.
+  // It is masked for a cycle after any event on its partition, and shared
+  // offers after any loss of shared availability, because the plan is
+  // registered.
+  logic [NumPart-1:0] offer_ok_q;
+
+  if (IsChunk == 0) begin : g_offer
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        offer_ok_q   <= '0;
+        offer_stk_q  <= '0;
+        offer_kind_q <= {NumPart{KindFail}};
+      end else begin
+        for (int unsigned p = 0; p < NumPart; p++) begin
+          offer_kind_q[p] <= plan[p][1];
+          offer_stk_q[p]  <= plan_stk(plan[p][1], PartW'(p), 1'b0, nonempty);
+          offer_ok_q[p]   <= plan[p][1] != KindFail && !hold_q &&
+                             !(pop_acct && pop_part == PartW'(p)) &&
+                             !(push_acct && push_part == PartW'(p)) &&
+                             !(plan[p][1] != KindOwn && a_change[AcctW-1]);
+        end
+      end
+    end
+
+    always_comb begin
+      for (int unsigned p = 0; p < NumPart; p++) begin
+        offer_valid_o[p] = offer_ok_q[p] && top_valid[offer_stk_q[p]] && !hold_q && !sync_i;
+        offer_o[p]       = top[offer_stk_q[p]];
+      end
+    end
+  end else begin : g_no_offer
+    assign offer_ok_q    = '0;
+    assign offer_stk_q   = '0;
+    assign offer_kind_q  = {NumPart{KindFail}};
+    assign offer_valid_o = '0;
+    assign offer_o       = '0;
+  end
+
+  // ==========================================================================
+  // Sync: drain transfers, then write every on-chip line to DRAM
+  // ==========================================================================
+  typedef enum logic [2:0] {
+    SyIdle,
+    SyDrain,
+    SyMirror,
+    SyWait,
+    SyDone
+  } sync_state_e;
+
+  sync_state_e sy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sy_q <= SyIdle;
+    end else begin
+      unique case (sy_q)
+        SyIdle:   if (sync_i) sy_q <= SyDrain;
+        SyDrain:  if (stack_idle) sy_q <= SyMirror;
+        SyMirror: sy_q <= SyWait;
+        SyWait:   if (mirror_done) sy_q <= SyDone;
+        SyDone:   if (!sync_i) sy_q <= SyIdle;
+        default:  sy_q <= SyIdle;
+      endcase
+    end
+  end
+
+  assign sync_block  = sy_q != SyIdle || sync_i;
+  assign mirror      = sy_q == SyMirror;
+  assign sync_done_o = sy_q == SyDone;
+
+  // ==========================================================================
+  // Stack errors
+  // ==========================================================================
+  svr_err_t         stack_err;
+  logic [ListW-1:0] err_list;
+  /* verilator lint_off UNUSEDSIGNAL */  // a full queue drops the report
+  logic             err_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign err_list = ListW'(stack_err_stk >> (NumHalf - 1));
+
+  always_comb begin
+    stack_err        = '0;
+    stack_err.code   = ErrStack;
+    stack_err.part   = err_list < ListW'(NumPart) ? PartW'(err_list) : '0;
+    stack_err.region = '0;
+    stack_err.addr   = HostAddrW'(stack_err_addr);
+  end
+
+  // A report that finds the queue full is dropped; the stack is stopped and
+  // its entries counted all the same.
+  svr_fifo #(
+      .Width($bits(svr_err_t)),
+      .Depth(ErrFifoNum)
+  ) u_err_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (stack_err_valid),
+      .in_ready_o (err_in_ready),
+      .in_data_i  (stack_err),
+      .out_valid_o(err_valid_o),
+      .out_ready_i(err_ready_i),
+      .out_data_o (err_o),
+      .count_o    ()
+  );
+
+endmodule

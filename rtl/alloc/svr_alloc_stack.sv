@@ -1,0 +1,614 @@
+// ============================================================================
+// svr_alloc_stack.sv : free-list stacks of one pool
+// ============================================================================
+
+module svr_alloc_stack
+  import svr_pkg::*;
+  import svr_alloc_pkg::*;
+#(
+    parameter  int unsigned NumStk   = FrameStk,
+    parameter  int unsigned StkBase  = 0,
+    parameter  int unsigned NumHalf  = 1,
+    parameter  int unsigned LineEnt  = StackLineEnt,
+    localparam int unsigned StkW     = $clog2(NumStk),
+    localparam int unsigned EntIdxW  = $clog2(LineEnt),
+    localparam int unsigned TopEnt   = 2 * LineEnt,
+    localparam int unsigned TopCntW  = $clog2(TopEnt + 1),
+    localparam int unsigned LineCntW = PoolCntW - EntIdxW
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input svr_pool_cfg_t cfg_i,
+
+    // top of stack, one pop and one push per cycle
+    input  logic                                pop_i,
+    input  logic          [     StkW-1:0]       pop_stk_i,
+    input  logic                                push_i,
+    input  logic          [     StkW-1:0]       push_stk_i,
+    input  logic          [ChunkPtrW-1:0]       push_data_i,
+    input  logic                                lost_i,
+    input  logic          [     StkW-1:0]       lost_stk_i,
+    output logic          [   NumStk-1:0]       top_valid_o,
+    output logic          [   NumStk-1:0][ChunkPtrW-1:0] top_o,
+    output logic          [   NumStk-1:0]       nonempty_o,
+    output logic          [   NumStk-1:0]       space_o,
+    output logic          [   NumStk-1:0]       stop_o,
+    output logic          [   NumStk-1:0][ PoolCntW-1:0] depth_o,
+    output logic          [   NumStk-1:0][ PoolCntW-1:0] lost_o,
+    output logic                                wr_busy_o,
+    output logic                                stop_event_o,
+
+    // sync
+    input  logic sync_i,
+    output logic idle_o,
+    input  logic mirror_i,
+    output logic mirror_done_o,
+
+    // line transfers
+    output logic       xfer_valid_o,
+    input  logic       xfer_ready_i,
+    output svr_dreq_t  xfer_req_o,
+    output svr_wdata_t xfer_wdata_o,
+    input  logic       msch_rd_valid_i,
+    input  svr_drd_t   msch_rd_i,
+    input  logic       msch_wr_valid_i,
+    input  svr_dwr_t   msch_wr_i,
+
+    // stack errors
+    output logic                err_valid_o,
+    output logic [    StkW-1:0] err_stk_o,
+    output logic [MemAddrW-1:0] err_addr_o
+);
+
+  localparam int unsigned RamWords = 2 ** (StkW + 1);
+  localparam int unsigned RamAddrW = StkW + 1;
+  localparam int unsigned PosW = EntIdxW + 1;
+  localparam logic [TopCntW-1:0] TopFull = TopCntW'(TopEnt);
+  localparam logic [TopCntW-1:0] LineFull = TopCntW'(LineEnt);
+  localparam logic [TopCntW-1:0] FillAt = TopCntW'(LineEnt / 2);
+  localparam logic [TopCntW-1:0] SpillAt = TopCntW'(3 * LineEnt / 2);
+  localparam logic [StackW-1:0] TagLast = StackW'(StkBase + NumStk - 1);
+  localparam logic [StackW-1:0] TagFirst = StackW'(StkBase);
+
+  typedef enum logic [2:0] {
+    XIdle,
+    XRead,
+    XAddrBase,
+    XAddrLine,
+    XSend
+  } xfer_state_e;
+
+  typedef enum logic [1:0] {
+    XferFill,
+    XferSpill,
+    XferMirror
+  } xfer_kind_e;
+
+  // ==========================================================================
+  // Stack state
+  // ==========================================================================
+  logic [NumStk-1:0][PoolCntW-1:0] depth_q;
+  logic [NumStk-1:0][LineCntW-1:0] line_q;      // lines held in DRAM
+  logic [NumStk-1:0][ TopCntW-1:0] oncnt_q;     // entries on chip
+  logic [NumStk-1:0][ChunkPtrW-1:0] top_q;
+  logic [NumStk-1:0]               top_valid_q;
+  logic [NumStk-1:0]               refresh_q;
+  logic [NumStk-1:0]               fill_busy_q;
+  logic [NumStk-1:0]               fill_cancel_q;
+  logic [NumStk-1:0]               spill_busy_q;
+  logic [NumStk-1:0]               spill_cancel_q;
+  logic [NumStk-1:0]               stop_q;
+  logic [NumStk-1:0][PoolCntW-1:0] lost_q;
+  logic [NumStk-1:0][1:0]          mirror_todo_q;
+  logic [StkW+1:0]                 mirror_out_q;
+
+  assign top_valid_o = top_valid_q;
+  assign top_o       = top_q;
+  assign stop_o      = stop_q;
+  assign depth_o     = depth_q;
+  assign lost_o      = lost_q;
+
+  always_comb begin
+    for (int unsigned j = 0; j < NumStk; j++) begin
+      nonempty_o[j] = depth_q[j] != '0;
+      space_o[j]    = !stop_q[j] && oncnt_q[j] != TopFull;
+    end
+  end
+
+  // ==========================================================================
+  // Top buffer RAM, one bank per entry of a line
+  // ==========================================================================
+  logic [ LineEnt-1:0]                rd_en;
+  logic [RamAddrW-1:0]                rd_addr_spill;
+  logic [RamAddrW-1:0]                rd_addr_refresh;
+  logic [ LineEnt-1:0][ChunkPtrW-1:0] rd_data;
+  logic [ LineEnt-1:0]                wr_en;
+  logic [RamAddrW-1:0]                wr_addr;
+  logic [ LineEnt-1:0][ChunkPtrW-1:0] wr_data;
+
+  logic spill_rd;
+
+  for (genvar b = 0; b < LineEnt; b++) begin : g_bank
+    logic [RamAddrW-1:0] bank_rd_addr;
+
+    assign bank_rd_addr = spill_rd ? rd_addr_spill : rd_addr_refresh;
+
+    svr_ram_1r1w #(
+        .Words(RamWords),
+        .Width(ChunkPtrW)
+    ) u_bank (
+        .clk_i    (clk_i),
+        .rd_en_i  (rd_en[b]),
+        .rd_addr_i(bank_rd_addr),
+        .rd_data_o(rd_data[b]),
+        .wr_en_i  (wr_en[b]),
+        .wr_addr_i(wr_addr),
+        .wr_data_i(wr_data[b])
+    );
+  end
+
+  // ==========================================================================
+  // Responses, registered before use
+  // ==========================================================================
+  logic                              rsp_rd_valid_q;
+  logic [    StkW-1:0]               rsp_rd_stk_q;
+  logic                              rsp_rd_err_q;
+  logic [     CtxW-1:0]              rsp_rd_ctx_q;
+  logic [  LineEnt-1:0][ChunkPtrW-1:0] rsp_rd_ent_q;
+  logic                              rsp_wr_valid_q;
+  logic [    StkW-1:0]               rsp_wr_stk_q;
+  logic                              rsp_wr_err_q;
+  logic [     CtxW-1:0]              rsp_wr_ctx_q;
+  logic                              rd_mine;
+  logic                              wr_mine;
+
+  assign rd_mine = msch_rd_valid_i && msch_rd_i.tag.src == SrcAlloc &&
+                   msch_rd_i.tag.idx[StackW-1:0] >= TagFirst &&
+                   msch_rd_i.tag.idx[StackW-1:0] <= TagLast;
+  assign wr_mine = msch_wr_valid_i && msch_wr_i.tag.src == SrcAlloc &&
+                   msch_wr_i.tag.idx[StackW-1:0] >= TagFirst &&
+                   msch_wr_i.tag.idx[StackW-1:0] <= TagLast;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_rd_valid_q <= 1'b0;
+      rsp_wr_valid_q <= 1'b0;
+    end else begin
+      rsp_rd_valid_q <= rd_mine;
+      rsp_wr_valid_q <= wr_mine;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_mine) begin
+      rsp_rd_stk_q <= StkW'(msch_rd_i.tag.idx[StackW-1:0] - TagFirst);
+      rsp_rd_err_q <= msch_rd_i.resp != RespOkay;
+      rsp_rd_ctx_q <= msch_rd_i.ctx;
+      for (int unsigned k = 0; k < LineEnt; k++) begin
+        rsp_rd_ent_q[k] <= msch_rd_i.data[k*StackEntW+:ChunkPtrW];
+      end
+    end
+    if (wr_mine) begin
+      rsp_wr_stk_q <= StkW'(msch_wr_i.tag.idx[StackW-1:0] - TagFirst);
+      rsp_wr_err_q <= msch_wr_i.resp != RespOkay;
+      rsp_wr_ctx_q <= msch_wr_i.ctx;
+    end
+  end
+
+  // fill completion writes every bank, so pushes wait that cycle
+  logic fill_wr;
+  logic [LineCntW-1:0] fill_line;
+
+  assign fill_line = line_q[rsp_rd_stk_q] - 1'b1;
+  assign fill_wr = rsp_rd_valid_q && !rsp_rd_err_q && fill_busy_q[rsp_rd_stk_q] &&
+                   !fill_cancel_q[rsp_rd_stk_q] && !stop_q[rsp_rd_stk_q];
+  assign wr_busy_o = rsp_rd_valid_q;
+
+  // ==========================================================================
+  // Transfer issue
+  // ==========================================================================
+  xfer_state_e                    xs_q;
+  xfer_kind_e                     xkind_q;
+  logic        [    StkW-1:0]     xstk_q;
+  logic        [LineCntW-1:0]     xline_q;
+  logic        [   EntIdxW:0]     xcnt_q;
+  logic        [  LineEnt-1:0][ChunkPtrW-1:0] xdata_q;
+  logic        [  MemAddrW-1:0]   xaddr_q;
+  logic        [NumStk-1:0]       fill_need;
+  logic        [NumStk-1:0]       spill_need;
+  logic        [NumStk-1:0]       mirror_need;
+  logic        [NumStk-1:0]       fill_gnt;
+  logic        [NumStk-1:0]       spill_gnt;
+  logic        [NumStk-1:0]       mirror_gnt;
+  logic        [    StkW-1:0]     fill_idx;
+  logic        [    StkW-1:0]     spill_idx;
+  logic        [    StkW-1:0]     mirror_idx;
+  logic                           fill_any;
+  logic                           spill_any;
+  logic                           mirror_any;
+  logic                           pick_fill;
+  logic                           pick_spill;
+  logic                           pick_mirror;
+  logic        [    StkW-1:0]     pick_stk;
+  logic        [LineCntW-1:0]     pick_line;
+  logic                           pick_hi;
+
+  always_comb begin
+    for (int unsigned j = 0; j < NumStk; j++) begin
+      fill_need[j] = !sync_i && !stop_q[j] && !fill_busy_q[j] && !spill_busy_q[j] &&
+                     line_q[j] != '0 && oncnt_q[j] < FillAt;
+      spill_need[j] = !sync_i && !stop_q[j] && !fill_busy_q[j] && !spill_busy_q[j] &&
+                      oncnt_q[j] >= SpillAt;
+      mirror_need[j] = |mirror_todo_q[j] && !stop_q[j];
+    end
+  end
+
+  svr_rr_arb #(
+      .N(NumStk)
+  ) u_fill_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (fill_need),
+      .ack_i      (pick_fill),
+      .gnt_o      (fill_gnt),
+      .gnt_idx_o  (fill_idx),
+      .gnt_valid_o(fill_any)
+  );
+
+  svr_rr_arb #(
+      .N(NumStk)
+  ) u_spill_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (spill_need),
+      .ack_i      (pick_spill),
+      .gnt_o      (spill_gnt),
+      .gnt_idx_o  (spill_idx),
+      .gnt_valid_o(spill_any)
+  );
+
+  svr_rr_arb #(
+      .N(NumStk)
+  ) u_mirror_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (mirror_need),
+      .ack_i      (pick_mirror),
+      .gnt_o      (mirror_gnt),
+      .gnt_idx_o  (mirror_idx),
+      .gnt_valid_o(mirror_any)
+  );
+
+  // Fills go first, because an empty top stalls allocations and a full one
+  // only stalls frees
+  assign pick_mirror = xs_q == XIdle && mirror_any;
+  assign pick_fill   = xs_q == XIdle && !mirror_any && fill_any;
+  assign pick_spill  = xs_q == XIdle && !mirror_any && !fill_any && spill_any;
+  assign spill_rd    = pick_spill || pick_mirror;
+
+  always_comb begin
+    pick_stk  = pick_mirror ? mirror_idx : pick_fill ? fill_idx : spill_idx;
+    pick_hi   = pick_mirror && !mirror_todo_q[mirror_idx][0];
+    pick_line = line_q[pick_stk] + LineCntW'(pick_hi);
+    if (pick_fill) begin
+      pick_line = line_q[pick_stk] - 1'b1;
+    end
+  end
+
+  assign rd_addr_spill = {pick_stk, pick_line[0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xs_q    <= XIdle;
+      xkind_q <= XferFill;
+      xstk_q  <= '0;
+      xline_q <= '0;
+      xcnt_q  <= '0;
+      xaddr_q <= '0;
+    end else begin
+      unique case (xs_q)
+        XIdle: begin
+          if (pick_fill || pick_spill || pick_mirror) begin
+            xs_q    <= XRead;
+            xkind_q <= pick_mirror ? XferMirror : pick_fill ? XferFill : XferSpill;
+            xstk_q  <= pick_stk;
+            xline_q <= pick_line;
+            xcnt_q  <= (EntIdxW + 1)'(LineEnt);
+            if (pick_mirror) begin
+              xcnt_q <= pick_hi ? (EntIdxW + 1)'(oncnt_q[pick_stk] - LineFull) :
+                        oncnt_q[pick_stk] > LineFull ? (EntIdxW + 1)'(LineEnt) :
+                        (EntIdxW + 1)'(oncnt_q[pick_stk]);
+            end
+          end
+        end
+        XRead: begin
+          xs_q    <= XAddrBase;
+          xaddr_q <= MemAddrW'(StkBase + 32'(xstk_q)) << ({1'b0, cfg_i.stack_shift} + 6'd2);
+        end
+        XAddrBase: begin
+          xs_q    <= XAddrLine;
+          xaddr_q <= xaddr_q + {cfg_i.stack_base, {PageOffW{1'b0}}};
+        end
+        XAddrLine: begin
+          xs_q    <= XSend;
+          xaddr_q <= xaddr_q + {xline_q, {LineOffW{1'b0}}};
+        end
+        XSend: begin
+          if (xfer_ready_i) begin
+            xs_q <= XIdle;
+          end
+        end
+        default: xs_q <= XIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (xs_q == XRead && xkind_q != XferFill) begin
+      xdata_q <= rd_data;
+    end
+  end
+
+  // Request
+  logic [PartW-1:0] xpart;
+  logic [ListW-1:0] xlist;
+
+  assign xlist = ListW'(xstk_q >> (NumHalf - 1));
+  assign xpart = xlist < ListW'(NumPart) ? PartW'(xlist) : '0;
+
+  always_comb begin
+    xfer_valid_o            = xs_q == XSend;
+    xfer_req_o              = '0;
+    xfer_req_o.write        = xkind_q != XferFill;
+    xfer_req_o.addr         = xaddr_q;
+    xfer_req_o.tag.src      = SrcAlloc;
+    xfer_req_o.tag.idx      = TrkW'(StkBase + 32'(xstk_q));
+    xfer_req_o.ctx          = {xkind_q == XferMirror, 1'b0, xaddr_q[MemAddrW-1:LineOffW]};
+    xfer_req_o.prio         = PrioBg;
+    xfer_req_o.part         = xpart;
+    xfer_wdata_o            = '0;
+    for (int unsigned k = 0; k < LineEnt; k++) begin
+      xfer_wdata_o.data[k*StackEntW+:StackEntW] = StackEntW'(xdata_q[k]);
+      if (k < 32'(xcnt_q)) begin
+        xfer_wdata_o.strb[k*(StackEntW/8)+:(StackEntW/8)] = '1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Refresh of the top entry after a pop
+  // ==========================================================================
+  logic [NumStk-1:0] refresh_req;
+  logic [NumStk-1:0] refresh_gnt;
+  logic [  StkW-1:0] refresh_idx;
+  logic              refresh_any;
+  logic              refresh_rd;
+  logic [   PosW-1:0] refresh_pos;
+  logic              refresh_ret_q;
+  logic [  StkW-1:0] refresh_stk_q;
+  logic [EntIdxW-1:0] refresh_bank_q;
+
+  assign refresh_req = refresh_q & ~top_valid_q & ~stop_q;
+  assign refresh_rd  = refresh_any && !spill_rd;
+  assign refresh_pos = PosW'(depth_q[refresh_idx]) - 1'b1;
+  assign rd_addr_refresh = {refresh_idx, refresh_pos[EntIdxW]};
+
+  svr_rr_arb #(
+      .N(NumStk)
+  ) u_refresh_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (refresh_req),
+      .ack_i      (refresh_rd),
+      .gnt_o      (refresh_gnt),
+      .gnt_idx_o  (refresh_idx),
+      .gnt_valid_o(refresh_any)
+  );
+
+  always_comb begin
+    for (int unsigned b = 0; b < LineEnt; b++) begin
+      rd_en[b] = spill_rd || (refresh_rd && refresh_pos[EntIdxW-1:0] == EntIdxW'(b));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refresh_ret_q  <= 1'b0;
+      refresh_stk_q  <= '0;
+      refresh_bank_q <= '0;
+    end else begin
+      refresh_ret_q <= refresh_rd;
+      if (refresh_rd) begin
+        refresh_stk_q  <= refresh_idx;
+        refresh_bank_q <= refresh_pos[EntIdxW-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Writes: fill completion, else push
+  // ==========================================================================
+  logic [PosW-1:0] push_pos;
+  logic            push_pop_same;
+
+  assign push_pop_same = pop_i && push_i && pop_stk_i == push_stk_i;
+  assign push_pos = PosW'(depth_q[push_stk_i]) - PosW'(push_pop_same);
+
+  always_comb begin
+    wr_en   = '0;
+    wr_addr = {push_stk_i, push_pos[EntIdxW]};
+    wr_data = '0;
+    if (fill_wr) begin
+      wr_en   = '1;
+      wr_addr = {rsp_rd_stk_q, fill_line[0]};
+      wr_data = rsp_rd_ent_q;
+    end else if (push_i) begin
+      wr_en[push_pos[EntIdxW-1:0]]   = 1'b1;
+      wr_data[push_pos[EntIdxW-1:0]] = push_data_i;
+    end
+  end
+
+  // ==========================================================================
+  // Per-stack update
+  // ==========================================================================
+  logic [NumStk-1:0] stop_now;
+  logic              err_now;
+  logic [  StkW-1:0] err_stk;
+  logic [  CtxW-1:0] err_ctx;
+
+  always_comb begin
+    stop_now = '0;
+    err_now  = 1'b0;
+    err_stk  = rsp_rd_stk_q;
+    err_ctx  = rsp_rd_ctx_q;
+    if (rsp_rd_valid_q && rsp_rd_err_q && fill_busy_q[rsp_rd_stk_q] && !stop_q[rsp_rd_stk_q]) begin
+      stop_now[rsp_rd_stk_q] = 1'b1;
+      err_now = 1'b1;
+    end
+    if (rsp_wr_valid_q && rsp_wr_err_q && !stop_q[rsp_wr_stk_q]) begin
+      stop_now[rsp_wr_stk_q] = 1'b1;
+      if (!err_now) begin
+        err_now = 1'b1;
+        err_stk = rsp_wr_stk_q;
+        err_ctx = rsp_wr_ctx_q;
+      end
+    end
+  end
+
+  // A second error in the same cycle stops its stack and counts its
+  // entries; only the first is reported.
+  assign err_valid_o  = err_now;
+  assign err_stk_o    = err_stk;
+  assign err_addr_o   = {err_ctx[MemLineW-1:0], {LineOffW{1'b0}}};
+  assign stop_event_o = |stop_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      depth_q        <= '0;
+      line_q         <= '0;
+      oncnt_q        <= '0;
+      top_q          <= '0;
+      top_valid_q    <= '0;
+      refresh_q      <= '0;
+      fill_busy_q    <= '0;
+      fill_cancel_q  <= '0;
+      spill_busy_q   <= '0;
+      spill_cancel_q <= '0;
+      stop_q         <= '0;
+      lost_q         <= '0;
+      mirror_todo_q  <= '0;
+      mirror_out_q   <= '0;
+    end else begin
+      for (int unsigned j = 0; j < NumStk; j++) begin
+        logic                pop_j;
+        logic                push_j;
+        logic                fill_done_j;
+        logic                spill_ret_j;
+        logic [ TopCntW-1:0] oncnt_n;
+        logic [PoolCntW-1:0] depth_n;
+
+        pop_j       = pop_i && pop_stk_i == StkW'(j);
+        push_j      = push_i && push_stk_i == StkW'(j);
+        fill_done_j = rsp_rd_valid_q && rsp_rd_stk_q == StkW'(j) && fill_busy_q[j];
+        spill_ret_j = rsp_wr_valid_q && rsp_wr_stk_q == StkW'(j) && spill_busy_q[j] &&
+                      !rsp_wr_ctx_q[CtxW-1];
+        depth_n     = depth_q[j] + PoolCntW'(push_j) - PoolCntW'(pop_j);
+        oncnt_n     = oncnt_q[j] + TopCntW'(push_j) - TopCntW'(pop_j);
+
+        // top entry
+        if (push_j) begin
+          top_q[j]       <= push_data_i;
+          top_valid_q[j] <= 1'b1;
+          refresh_q[j]   <= 1'b0;
+        end else if (pop_j) begin
+          top_valid_q[j] <= 1'b0;
+          refresh_q[j]   <= oncnt_n != '0;
+        end else if (refresh_ret_q && refresh_stk_q == StkW'(j) && !top_valid_q[j]) begin
+          top_q[j]       <= rd_data[refresh_bank_q];
+          top_valid_q[j] <= 1'b1;
+        end else if (fill_wr && rsp_rd_stk_q == StkW'(j) && oncnt_q[j] == '0) begin
+          top_q[j]       <= rsp_rd_ent_q[LineEnt-1];
+          top_valid_q[j] <= 1'b1;
+        end
+        if (refresh_rd && refresh_idx == StkW'(j)) begin
+          refresh_q[j] <= 1'b0;
+        end
+
+        // fill completion
+        if (fill_done_j) begin
+          fill_busy_q[j]   <= 1'b0;
+          fill_cancel_q[j] <= 1'b0;
+          if (fill_wr) begin
+            line_q[j] <= line_q[j] - 1'b1;
+            oncnt_n   = oncnt_n + LineFull;
+          end
+        end else if (fill_busy_q[j] && oncnt_n > LineFull) begin
+          fill_cancel_q[j] <= 1'b1;
+        end
+        if (pick_fill && fill_idx == StkW'(j)) begin
+          fill_busy_q[j] <= 1'b1;
+        end
+
+        // spill completion: commit only if the line is still whole on chip
+        // and the top entry stays above it
+        if (spill_ret_j) begin
+          spill_busy_q[j]   <= 1'b0;
+          spill_cancel_q[j] <= 1'b0;
+          if (!rsp_wr_err_q && !spill_cancel_q[j] && oncnt_n > LineFull) begin
+            line_q[j] <= line_q[j] + 1'b1;
+            oncnt_n   = oncnt_n - LineFull;
+          end
+        end else if (spill_busy_q[j] && pop_j && oncnt_q[j] <= LineFull) begin
+          // a pop into the spilled line, with or without a push in its place
+          spill_cancel_q[j] <= 1'b1;
+        end
+        if (pick_spill && spill_idx == StkW'(j)) begin
+          spill_busy_q[j] <= 1'b1;
+        end
+
+        // mirror writes for sync
+        if (mirror_i) begin
+          mirror_todo_q[j] <= {oncnt_q[j] > LineFull, oncnt_q[j] != '0};
+        end else if (pick_mirror && mirror_idx == StkW'(j)) begin
+          if (mirror_todo_q[j][0]) begin
+            mirror_todo_q[j][0] <= 1'b0;
+          end else begin
+            mirror_todo_q[j][1] <= 1'b0;
+          end
+        end
+
+        depth_q[j] <= depth_n;
+        oncnt_q[j] <= oncnt_n;
+
+        // entries pushed to a stopped stack are lost
+        if (lost_i && lost_stk_i == StkW'(j)) begin
+          lost_q[j] <= lost_q[j] + 1'b1;
+        end
+
+        // stop: every entry still in the stack is lost
+        if (stop_now[j]) begin
+          stop_q[j]         <= 1'b1;
+          lost_q[j]         <= lost_q[j] + depth_n;
+          depth_q[j]        <= '0;
+          line_q[j]         <= '0;
+          oncnt_q[j]        <= '0;
+          top_valid_q[j]    <= 1'b0;
+          refresh_q[j]      <= 1'b0;
+          fill_busy_q[j]    <= 1'b0;
+          fill_cancel_q[j]  <= 1'b0;
+          spill_busy_q[j]   <= 1'b0;
+          spill_cancel_q[j] <= 1'b0;
+          mirror_todo_q[j]  <= '0;
+        end
+      end
+
+      mirror_out_q <= mirror_out_q + (StkW + 2)'(pick_mirror) -
+                      (StkW + 2)'(rsp_wr_valid_q && rsp_wr_ctx_q[CtxW-1]);
+    end
+  end
+
+  assign idle_o = xs_q == XIdle && !(|fill_busy_q) && !(|spill_busy_q);
+  assign mirror_done_o = xs_q == XIdle && !(|mirror_need) && mirror_out_q == '0;
+
+endmodule
