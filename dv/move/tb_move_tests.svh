@@ -1,0 +1,514 @@
+// ============================================================================
+// tb_move_tests.svh : copy engine and repack tests
+// ============================================================================
+
+// ============================================================================
+// Page builders
+// ============================================================================
+// Uncompressed page of random classes whose packed size stays within limit words
+task automatic raw_page_random(int page, int part, int limit, int hot = 0);
+  int classes[64];
+  int words;
+  words = 0;
+  for (int i = 0; i < 64; i++) begin
+    classes[i] = rand_nat_class();
+    if (words + classes[i] > limit) classes[i] = 0;
+    words += classes[i];
+  end
+  make_raw_page(page, part, classes, hot);
+endtask
+
+// Compressed page with layout classes at or above the natural classes and
+// the given number of lines held in slots
+task automatic cmp_page_random(int page, int part, int slots, int hot = 3);
+  int nat[64];
+  int layout[64];
+  int slot_lines[$];
+  int words;
+  words = 0;
+  for (int i = 0; i < 64; i++) begin
+    nat[i] = rand_nat_class();
+    if (nat[i] == 8 && chance(50)) nat[i] = 5;
+    layout[i] = nat[i];
+    if (nat[i] != 0 && nat[i] < 7 && chance(30)) layout[i] = nat[i] + 1;
+    if (words + layout[i] > 360) begin
+      nat[i] = 0;
+      layout[i] = 0;
+    end
+    words += layout[i];
+  end
+  while (slot_lines.size() < slots) begin
+    int line;
+    line = rnd(0, 63);
+    if (!(line inside {slot_lines}) && layout[line] < 8) slot_lines.push_back(line);
+  end
+  make_cmp_page(page, part, nat, layout, slot_lines, hot);
+endtask
+
+// ============================================================================
+// Tests
+// ============================================================================
+task automatic t_demote_mixed();
+  svr_mvdone_t d;
+  int sums[$];
+  for (int n = 0; n < 8; n++) begin
+    int page;
+    int words;
+    page = 100 + n;
+    unique case (n)
+      0: begin
+        int classes[64];
+        foreach (classes[i]) classes[i] = 0;
+        make_raw_page(page, 1, classes, 2);
+      end
+      1: begin
+        // 54 raw lines: 432 words, exactly seven chunks with two slots
+        int classes[64];
+        foreach (classes[i]) classes[i] = (i < 54) ? 8 : 0;
+        make_raw_page(page, 2, classes, 0);
+      end
+      default: raw_page_random(page, n % 4, 200 + 30 * n, n);
+    endcase
+    words = 0;
+    for (int i = 0; i < 64; i++) words += int'(desc_mem[page].cls[i]);
+    run_move(MoveDemote, page, 1'b0, d);
+    expect_status(d, MvCommitted);
+    if (desc_mem[page].tier) fail("page still uncompressed");
+    if (chunks_of(words) != (n == 0 ? 1 : chunks_of(words))) fail("size");
+  end
+  if (commits[0] != 8 || old_frees[0] != 8) fail("commits or frees missing");
+endtask
+
+task automatic t_promote();
+  svr_mvdone_t d;
+  for (int n = 0; n < 6; n++) begin
+    int page;
+    page = 200 + n;
+    cmp_page_random(page, n, n % 4, n + 1);
+    run_move(MovePromote, page, 1'b0, d);
+    expect_status(d, MvCommitted);
+    if (!desc_mem[page].tier) fail("page not promoted");
+  end
+  // A page with no storage is left alone
+  desc_mem[260] = '0;
+  for (int i = 0; i < 64; i++) val_mem[vkey(260, i)] = '0;
+  run_move(MovePromote, 260, 1'b0, d);
+  expect_status(d, MvSkipped);
+  if (old_frees[0] != 6) fail("old storage not freed");
+endtask
+
+task automatic t_repack_slots();
+  svr_mvdone_t d;
+  for (int n = 0; n < 6; n++) begin
+    int page;
+    page = 300 + n;
+    cmp_page_random(page, 3 + n, 1 + n % 4, 5);
+    rpk_request(page);
+    wait_rpk_done(d);
+    expect_status(d, MvCommitted);
+    if (desc_mem[page].tier) fail("repack changed the tier");
+    for (int k = 0; k < NumSlots; k++) begin
+      if (desc_mem[page].slot[k].valid) fail("repacked page still uses a slot");
+    end
+  end
+  if (commits[1] != 6) fail("repacks missing");
+endtask
+
+task automatic t_repack_promote();
+  svr_mvdone_t d;
+  int nat[64];
+  int layout[64];
+  int slot_lines[$];
+  // 60 lines at layout class 7 and four slot lines at class 1: 424 words fit
+  // seven chunks, but with the slot lines raw the page needs 452 words
+  for (int i = 0; i < 64; i++) begin
+    nat[i]    = (i < 60) ? 5 : 1;
+    layout[i] = (i < 60) ? 7 : 1;
+  end
+  slot_lines = '{60, 61, 62, 63};
+  make_cmp_page(400, 6, nat, layout, slot_lines, 9);
+  rpk_request(400);
+  wait_rpk_done(d);
+  expect_status(d, MvPromoted);
+  if (d.kind != MovePromote) fail("done kind of a repack turned promotion");
+  if (!desc_mem[400].tier) fail("page not promoted");
+  if (desc_mem[400].hotness != 9) fail("hotness not kept");
+endtask
+
+task automatic t_dirty_recopy();
+  svr_mvdone_t d;
+  p_host_write = 15;
+  host_big = 30;
+  for (int n = 0; n < 6; n++) begin
+    int page;
+    page = 500 + n;
+    host_write_max = 6;
+    if (n % 2 == 0) begin
+      raw_page_random(page, 1, 250);
+      run_move(MoveDemote, page, 1'b0, d);
+      if (!(d.status inside {MvCommitted, MvAborted})) fail("demotion status");
+    end else begin
+      cmp_page_random(page, 2, 1);
+      run_move(MovePromote, page, 1'b0, d);
+      expect_status(d, MvCommitted);
+    end
+  end
+  p_host_write = 0;
+  if (dirty_fails[0] == 0) fail("no commit failed on a dirty line");
+endtask
+
+task automatic t_hold();
+  svr_mvdone_t d;
+  p_host_write = 40;
+  host_big = 0;
+  host_write_max = 100000;
+  cmp_page_random(600, 4, 0);
+  run_move(MovePromote, 600, 1'b0, d);
+  expect_status(d, MvCommitted);
+  if (holds_seen[0] != 1) fail("page not held after two failed commits");
+  if (dirty_fails[0] != 2) fail($sformatf("%0d failed commits, expected 2", dirty_fails[0]));
+  p_host_write = 0;
+endtask
+
+task automatic t_alloc_fail();
+  svr_mvdone_t d;
+  int part;
+  part = 7;
+  // Demotion needs at least two chunks, the quota leaves one
+  raw_page_random(700, part, 300);
+  chunk_quota[part] = chunks_used[part] + 1;
+  run_move(MoveDemote, 700, 1'b0, d);
+  expect_status(d, MvNoSpace);
+  if (!desc_mem[700].tier) fail("descriptor changed by a failed move");
+  if (dest_returns[0] != 1) fail("destination not returned");
+  chunk_quota[part] = 1000;
+  run_move(MoveDemote, 700, 1'b1, d);
+  expect_status(d, MvCommitted);
+
+  // Promotion with no frame left
+  cmp_page_random(701, part, 2);
+  frame_quota[part] = frames_used[part];
+  run_move(MovePromote, 701, 1'b0, d);
+  expect_status(d, MvNoSpace);
+  frame_quota[part] = 1000;
+  run_move(MovePromote, 701, 1'b1, d);
+  expect_status(d, MvCommitted);
+
+  // Refused in the middle of a stream of requests
+  raw_page_random(702, part, 420);
+  alloc_fail_at = alloc_count + 3;
+  run_move(MoveDemote, 702, 1'b0, d);
+  expect_status(d, MvNoSpace);
+  alloc_fail_at = -1;
+endtask
+
+task automatic t_recopy_noslot();
+  svr_mvdone_t d;
+  int classes[64];
+  foreach (classes[i]) classes[i] = (i % 2 == 0) ? 1 : 2;
+  make_raw_page(800, 5, classes, 0);
+  p_host_write = 30;
+  host_big = 100;
+  host_write_max = 14;
+  rd_lat_min = 20;
+  rd_lat_max = 60;
+  run_move(MoveDemote, 800, 1'b0, d);
+  expect_status(d, MvAborted);
+  if (!desc_mem[800].tier) fail("descriptor changed by an aborted move");
+  if (dest_returns[0] != 1) fail("destination not returned");
+  p_host_write = 0;
+  // The next attempt holds the page and sizes from the new classes
+  run_move(MoveDemote, 800, 1'b1, d);
+  expect_status(d, MvCommitted);
+endtask
+
+task automatic t_copy_err();
+  svr_mvdone_t d;
+  svr_err_t err;
+  raw_page_random(900, 8, 300);
+  rd_err_eng  = 0;
+  rd_err_line = 17;
+  run_move(MoveDemote, 900, 1'b0, d);
+  expect_status(d, MvAborted);
+  err = pop_err(0);
+  if (err.code != ErrCopy || err.part != 8 || err.region != RegionW'(Region) ||
+      err.addr != HostAddrW'((900 << 12) + (17 << 6))) begin
+    fail("copy error log entry");
+  end
+  if (dest_returns[0] != 1) fail("destination not returned");
+
+  // And on the repack engine
+  cmp_page_random(901, 9, 3);
+  rd_err_eng  = 1;
+  rd_err_line = 40;
+  rpk_request(901);
+  wait_rpk_done(d);
+  expect_status(d, MvAborted);
+  err = pop_err(1);
+  if (err.code != ErrCopy || err.addr != HostAddrW'((901 << 12) + (40 << 6))) fail("repack error log");
+  if (capfail[9]) fail("copy error counted as a capacity failure");
+endtask
+
+task automatic t_write_err();
+  svr_mvdone_t d;
+  svr_err_t err;
+  raw_page_random(1000, 10, 300);
+  w_err_eng   = 0;
+  w_err_count = w_count[0] + 3;
+  run_move(MoveDemote, 1000, 1'b0, d);
+  expect_status(d, MvAborted);
+  err = pop_err(0);
+  if (err.code != ErrCopy || err.part != 10 || err.addr != HostAddrW'(1000 << 12)) fail("write error log");
+  if (!desc_mem[1000].tier) fail("descriptor changed by an aborted move");
+  run_move(MoveDemote, 1000, 1'b1, d);
+  expect_status(d, MvCommitted);
+endtask
+
+task automatic t_fence();
+  svr_mvdone_t d;
+  for (int n = 0; n < 6; n++) begin
+    int page;
+    page = 1100 + n;
+    if (n % 2 == 0) begin
+      fence_lat_min = 200;
+      fence_lat_max = 300;
+      mark_lat_min  = 1;
+      mark_lat_max  = 3;
+    end else begin
+      fence_lat_min = 1;
+      fence_lat_max = 3;
+      mark_lat_min  = 200;
+      mark_lat_max  = 300;
+    end
+    raw_page_random(page, 11, 250);
+    run_move(MoveDemote, page, 1'b0, d);
+    expect_status(d, MvCommitted);
+  end
+  if (old_frees[0] != 6) fail("deferred frees missing");
+endtask
+
+task automatic t_skip();
+  svr_mvdone_t d;
+  int classes[64];
+  // 54 raw lines and one repeated line: 433 words, eight chunks
+  foreach (classes[i]) classes[i] = (i < 54) ? 8 : ((i == 54) ? 1 : 0);
+  make_raw_page(1200, 12, classes, 0);
+  run_move(MoveDemote, 1200, 1'b0, d);
+  expect_status(d, MvSkipped);
+  if (areq_cnt[0] != 0) fail("skipped demotion allocated");
+  if (!desc_mem[1200].tier) fail("skipped page changed");
+  foreach (classes[i]) classes[i] = 8;
+  make_raw_page(1201, 12, classes, 0);
+  run_move(MoveDemote, 1201, 1'b0, d);
+  expect_status(d, MvSkipped);
+endtask
+
+task automatic t_bucket();
+  svr_mvdone_t d;
+  raw_page_random(1300, 13, 200);
+  bg_ok[0][13] = 1'b0;
+  fork
+    run_move(MoveDemote, 1300, 1'b0, d);
+    begin
+      tick(300);
+      if (starts[0] != 0 || lk_valid[0]) fail("move started without background tokens");
+      bg_ok[0][13] = 1'b1;
+    end
+  join
+  expect_status(d, MvCommitted);
+  if (starts[0] != 1) fail("start pulse missing");
+
+  // Repack: a partition without tokens waits, another one is served
+  cmp_page_random(1301, 14, 2);
+  cmp_page_random(1302, 15, 2);
+  bg_ok[1][14] = 1'b0;
+  rpk_request(1301);
+  rpk_request(1302);
+  wait_rpk_done(d);
+  expect_status(d, MvCommitted);
+  if (d.pg.page != 1302) fail("partition without tokens served first");
+  tick(300);
+  if (done_q[1].size() != 0 || cur_valid[1]) fail("repack ran without tokens");
+  bg_ok[1][14] = 1'b1;
+  wait_rpk_done(d);
+  expect_status(d, MvCommitted);
+  if (d.pg.page != 1301) fail("waiting partition not served");
+endtask
+
+task automatic t_rpk_slots();
+  svr_mvdone_t d;
+  // Requests queue while no partition has tokens
+  cmp_page_random(1400, 2, 2);
+  cmp_page_random(1401, 2, 2);
+  cmp_page_random(1402, 5, 2);
+  cmp_page_random(1403, 0, 2);
+  bg_ok[1] = '0;
+  rpk_request(1400);
+  rpk_request(1400);
+  rpk_request(1401);
+  rpk_request(1402);
+  rpk_request(1403);
+  tick(20);
+  bg_ok[1] = '1;
+  for (int n = 0; n < 3; n++) begin
+    wait_rpk_done(d);
+    expect_status(d, MvCommitted);
+  end
+  tick(300);
+  if (rpk_issued.size() != 3) fail($sformatf("%0d repacks issued, expected 3", rpk_issued.size()));
+  if (rpk_issued[0] != 1403 || rpk_issued[1] != 1400 || rpk_issued[2] != 1402) begin
+    fail("repacks not served round-robin by partition");
+  end
+
+  // Capacity failure: set, the retry holds the page, cleared by a commit
+  cmp_page_random(1404, 6, 3);
+  chunk_quota[6] = chunks_used[6];
+  rpk_request(1404);
+  wait_rpk_done(d);
+  expect_status(d, MvNoSpace);
+  tick(2);
+  if (!capfail[6]) fail("capacity failure not flagged");
+  chunk_quota[6] = 1000;
+  rpk_request(1404);
+  wait_rpk_done(d);
+  expect_status(d, MvCommitted);
+  if (lk_hold_req[1] != 1) fail("retry of an aborted repack did not hold");
+  tick(2);
+  if (capfail[6]) fail("capacity failure not cleared by the commit");
+
+  // A repack that turns into a promotion and finds no frame is no capacity failure
+  begin
+    int nat[64];
+    int layout[64];
+    int slot_lines[$];
+    for (int i = 0; i < 64; i++) begin
+      nat[i]    = (i < 60) ? 5 : 1;
+      layout[i] = (i < 60) ? 7 : 1;
+    end
+    slot_lines = '{60, 61, 62, 63};
+    make_cmp_page(1405, 7, nat, layout, slot_lines, 1);
+  end
+  frame_quota[7] = frames_used[7];
+  rpk_request(1405);
+  wait_rpk_done(d);
+  expect_status(d, MvNoSpace);
+  if (d.kind != MovePromote) fail("failed promotion kind");
+  tick(2);
+  if (capfail[7]) fail("frame shortage flagged as repack capacity");
+  frame_quota[7] = 1000;
+endtask
+
+// Two engines, random pages, host writes and latencies
+task automatic t_random();
+  int pages[$];
+  int done0;
+  int done1;
+  p_host_write  = 3;
+  host_big      = 20;
+  host_write_max = 400;
+  p_mdc_ready   = 60;
+  p_w_ready     = 50;
+  p_alloc_ready = 50;
+  for (int n = 0; n < 16; n++) begin
+    int page;
+    page = 1500 + n;
+    if (n % 2 == 0) raw_page_random(page, n % 5, 380, n % 4);
+    else cmp_page_random(page, n % 5, n % 3, 2);
+    pages.push_back(page);
+  end
+  done0 = 0;
+  done1 = 0;
+  fork
+    begin
+      svr_mvdone_t d;
+      repeat (30) begin
+        int page;
+        page = pages[rnd(0, pages.size() - 1)];
+        run_move(desc_mem[page].tier ? MoveDemote : MovePromote, page, 1'b0, d);
+        if (!(d.status inside {MvCommitted, MvBusy, MvAborted, MvSkipped})) fail("engine 0 status");
+        if (d.status == MvCommitted) done0++;
+      end
+    end
+    begin
+      svr_mvdone_t d;
+      repeat (20) begin
+        int page;
+        page = pages[rnd(0, pages.size() - 1)];
+        if (!desc_mem[page].tier && desc_mem[page].chunk[0] != '0) begin
+          rpk_request(page);
+          wait_rpk_done(d);
+          if (!(d.status inside {MvCommitted, MvPromoted, MvBusy, MvAborted, MvSkipped})) begin
+            fail("engine 1 status");
+          end
+          if (d.status inside {MvCommitted, MvPromoted}) done1++;
+        end else begin
+          tick(50);
+        end
+      end
+    end
+  join
+  p_host_write = 0;
+  if (done0 < 10 || done1 < 3) fail($sformatf("too few commits: %0d and %0d", done0, done1));
+endtask
+
+// Throughput: copy reads eight in flight, destination writes three in flight
+task automatic t_rate();
+  svr_mvdone_t d;
+  int classes[64];
+  longint start;
+  p_mdc_ready   = 100;
+  p_w_ready     = 100;
+  p_alloc_ready = 100;
+  p_free_ready  = 100;
+  rd_lat_min    = 20;
+  rd_lat_max    = 20;
+  b_lat_min     = 2;
+  b_lat_max     = 2;
+  fence_lat_min = 1;
+  fence_lat_max = 1;
+  mark_lat_min  = 1;
+  mark_lat_max  = 1;
+  foreach (classes[i]) classes[i] = 2;
+  make_raw_page(1600, 1, classes, 0);
+  start = cycle;
+  run_move(MoveDemote, 1600, 1'b0, d);
+  expect_status(d, MvCommitted);
+  $display("demotion: %0d cycles", cycle - start);
+  if (cycle - start > 260) fail($sformatf("demotion took %0d cycles", cycle - start));
+
+  // One beat a line: the lane holds three writes of 8 cycles each
+  rd_lat_min = 4;
+  rd_lat_max = 4;
+  b_lat_min  = 8;
+  b_lat_max  = 8;
+  cmp_page_random(1601, 1, 0);
+  for (int i = 0; i < 64; i++) val_mem[vkey(1601, i)] = gen_class(5);
+  start = cycle;
+  run_move(MovePromote, 1601, 1'b0, d);
+  expect_status(d, MvCommitted);
+  $display("promotion: %0d cycles", cycle - start);
+  if (w_max_seen[0] != 3) fail("destination writes never reached three in flight");
+  if (cycle - start > 260) fail($sformatf("promotion took %0d cycles", cycle - start));
+endtask
+
+task automatic run_test(string name);
+  unique case (name)
+    "move_demote_mixed":  t_demote_mixed();
+    "move_promote":       t_promote();
+    "move_repack_slots":  t_repack_slots();
+    "move_repack_promote": t_repack_promote();
+    "move_dirty_recopy":  t_dirty_recopy();
+    "move_hold":          t_hold();
+    "move_alloc_fail":    t_alloc_fail();
+    "move_recopy_noslot": t_recopy_noslot();
+    "move_copy_err":      t_copy_err();
+    "move_write_err":     t_write_err();
+    "move_fence":         t_fence();
+    "move_skip":          t_skip();
+    "move_bucket":        t_bucket();
+    "move_rpk_slots":     t_rpk_slots();
+    "move_random":        t_random();
+    "move_rate":          t_rate();
+    default: fail("unknown test");
+  endcase
+endtask

@@ -1,0 +1,165 @@
+// ============================================================================
+// svr_copy_rd.sv : copy-read issue and in-order line buffer
+// ============================================================================
+
+module svr_copy_rd
+  import svr_pkg::*;
+  import svr_copy_pkg::*;
+#(
+    parameter int unsigned Eng = EngTier
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Pass control
+    input  logic                     start_i,
+    input  logic     [PageLines-1:0] lines_i,
+    input  logic                     stop_i,
+    input  svr_eop_t                 base_i,
+    output logic                     idle_o,
+
+    // Copy reads into svr_mdc
+    output logic     op_valid_o,
+    input  logic     op_ready_i,
+    output svr_eop_t op_o,
+
+    // Decoded lines from svr_ldec
+    input logic     ldec_eng_rd_valid_i,
+    input svr_crd_t ldec_eng_rd_i,
+
+    // Lines in copy order
+    output logic                 line_valid_o,
+    input  logic                 line_ready_i,
+    output logic [ LineIdxW-1:0] line_idx_o,
+    output logic [HostDataW-1:0] line_data_o,
+
+    // Copy-read error, line dropped
+    output logic                err_o,
+    output logic [LineIdxW-1:0] err_line_o
+);
+
+  localparam logic [CopySlotW-1:0] LastSlot = CopySlotW'(CopySlots - 1);
+
+  // ==========================================================================
+  // Lines still to read
+  // ==========================================================================
+  logic [PageLines-1:0] todo_q;
+  logic [ LineIdxW-1:0] next_line;
+  logic                 issue;
+
+  always_comb begin
+    next_line = '0;
+    for (int line = PageLines - 1; line >= 0; line--) begin
+      if (todo_q[line]) begin
+        next_line = LineIdxW'(line);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Slot state
+  // ==========================================================================
+  svr_copy_slot_e [CopySlots-1:0]                state_q;
+  logic           [CopySlots-1:0][ LineIdxW-1:0] line_q;
+  logic           [CopySlots-1:0]                err_q;
+  logic           [CopySlots-1:0][HostDataW-1:0] data_q;
+  logic           [CopySlotW-1:0]                tail_q;
+  logic           [CopySlotW-1:0]                head_q;
+  logic                                          ret;
+  logic           [CopySlotW-1:0]                ret_slot;
+  logic                                          take;
+
+  // Issue register: a request once shown is held until taken
+  logic                                          op_valid_q;
+  svr_eop_t                                      op_q;
+
+  assign issue = (todo_q != '0) && !stop_i && (state_q[tail_q] == SlotFree) &&
+      (!op_valid_q || op_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      todo_q     <= '0;
+      op_valid_q <= 1'b0;
+      tail_q     <= '0;
+    end else begin
+      if (start_i) begin
+        todo_q <= lines_i;
+      end else if (stop_i) begin
+        todo_q <= '0;
+      end else if (issue) begin
+        todo_q[next_line] <= 1'b0;
+      end
+      if (issue) begin
+        op_valid_q <= 1'b1;
+        tail_q     <= (tail_q == LastSlot) ? '0 : tail_q + 1'b1;
+      end else if (op_ready_i) begin
+        op_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      op_q           <= base_i;
+      op_q.op        <= LopCopyRd;
+      op_q.eng       <= EngW'(Eng);
+      op_q.slot      <= tail_q;
+      op_q.line      <= next_line;
+      op_q.hold      <= 1'b0;
+      op_q.force_age <= 1'b0;
+    end
+  end
+
+  assign op_valid_o = op_valid_q;
+  assign op_o       = op_q;
+
+  // ==========================================================================
+  // Returns, in any slot order
+  // ==========================================================================
+  assign ret        = ldec_eng_rd_valid_i && (ldec_eng_rd_i.eng == EngW'(Eng));
+  assign ret_slot   = ldec_eng_rd_i.slot;
+
+  // ==========================================================================
+  // Output in issue order
+  // ==========================================================================
+  logic head_full;
+
+  assign head_full    = state_q[head_q] == SlotFull;
+  assign line_valid_o = head_full && !err_q[head_q];
+  assign line_idx_o   = line_q[head_q];
+  assign line_data_o  = data_q[head_q];
+  assign err_o        = head_full && err_q[head_q];
+  assign err_line_o   = line_q[head_q];
+  assign take         = head_full && (err_q[head_q] || line_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= {CopySlots{SlotFree}};
+      head_q  <= '0;
+    end else begin
+      if (issue) begin
+        state_q[tail_q] <= SlotWait;
+      end
+      if (ret) begin
+        state_q[ret_slot] <= SlotFull;
+      end
+      if (take) begin
+        state_q[head_q] <= SlotFree;
+        head_q          <= (head_q == LastSlot) ? '0 : head_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      line_q[tail_q] <= next_line;
+    end
+    if (ret) begin
+      data_q[ret_slot] <= ldec_eng_rd_i.data;
+      err_q[ret_slot]  <= ldec_eng_rd_i.resp != RespOkay;
+    end
+  end
+
+  assign idle_o = (todo_q == '0) && !op_valid_q && (state_q == {CopySlots{SlotFree}});
+
+endmodule

@@ -1,0 +1,66 @@
+// ============================================================================
+// svr_rpk_chk.sv : assertions for svr_rpk
+// ============================================================================
+
+/* verilator lint_off SYNCASYNCNET */  // assertions sample the reset
+module svr_rpk_chk
+  import svr_pkg::*;
+(
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     mdc_rpk_req_valid_i,
+    input svr_pgref_t               mdc_rpk_req_i,
+    input logic       [NumPart-1:0] qos_rpk_bg_ok_i,
+    input logic       [NumPart-1:0] pend_q,
+    input svr_pgref_t [NumPart-1:0] pend_pg_q,
+    input logic                     req_take,
+    input logic                     issue,
+    input logic       [  PartW-1:0] grant_idx,
+    input logic                     active_q,
+    input logic                     done_valid
+);
+
+  // ==========================================================================
+  // Pending slots
+  // ==========================================================================
+  // A request fills only a free slot of its own partition
+  a_take_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_take |-> mdc_rpk_req_valid_i && !pend_q[mdc_rpk_req_i.part])
+  else $fatal(1, "%m: a_take_free");
+
+  a_take_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_take && !(issue && grant_idx == mdc_rpk_req_i.part) |=>
+      pend_q[$past(
+      mdc_rpk_req_i.part
+  )] && pend_pg_q[$past(
+      mdc_rpk_req_i.part
+  )] == $past(
+      mdc_rpk_req_i
+  ))
+  else $fatal(1, "%m: a_take_kept");
+
+  // A slot holds a page of its own partition
+  for (genvar part = 0; part < NumPart; part++) begin : g_part
+    a_slot_part :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pend_q[part] |-> pend_pg_q[part].part == PartW'(part))
+    else $fatal(1, "%m: a_slot_part");
+  end
+
+  // ==========================================================================
+  // Service
+  // ==========================================================================
+  a_issue_tokens :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue |-> pend_q[grant_idx] && qos_rpk_bg_ok_i[grant_idx] && !active_q)
+  else $fatal(1, "%m: a_issue_tokens");
+
+  a_one_move :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid |-> active_q)
+  else $fatal(1, "%m: a_one_move");
+
+endmodule
+
+bind svr_rpk svr_rpk_chk u_rpk_chk (.*);

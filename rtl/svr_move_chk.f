@@ -1,0 +1,2 @@
+rtl/move/svr_copy_chk.sv
+rtl/rpk/svr_rpk_chk.sv

@@ -1,0 +1,1 @@
+rtl/rpk/svr_rpk.sv
