@@ -1,0 +1,89 @@
+// ============================================================================
+// tb_qos_fv.sv : random simulation of the minimum-grant harness
+// ============================================================================
+
+module tb_qos_fv;
+  import svr_pkg::*;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  int unsigned seed;
+  longint cyc = 0;
+  localparam longint Cycles = 200000;
+
+  svr_part_cfg_t [NumPart-1:0] cfg_part = '0;
+  svr_part_tok_t [NumPart-1:0] cfg_tok = '0;
+  logic [NumPart-1:0] want_rd = '0;
+  logic [NumPart-1:0] want_wr = '0;
+  logic [NumEng-1:0] start_valid = '0;
+  logic [NumEng-1:0][PartW-1:0] start_part = '0;
+  int wait_max = 0;
+
+  svr_qos_fv u_fv (
+      .clk_i        (clk),
+      .cfg_part_i   (cfg_part),
+      .cfg_tok_i    (cfg_tok),
+      .want_rd_i    (want_rd),
+      .want_wr_i    (want_wr),
+      .slot_i       (1'b1),
+      .start_valid_i(start_valid),
+      .start_part_i (start_part)
+  );
+
+  function automatic int rnd(int lo, int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  // Stimulus changes at the falling edge: demand, configuration, and
+  // engine starts on a high bg_ok
+  always @(negedge clk) begin
+    cyc <= cyc + 1;
+    for (int p = 0; p < NumPart; p++) begin
+      // mostly busy, so the in-share group is often full
+      want_rd[p] = rnd(0, 99) < 90;
+      want_wr[p] = rnd(0, 99) < 50;
+      if (rnd(0, 9999) < 5) begin
+        cfg_tok[p].host_rate  = 16'(rnd(0, 3) == 0 ? 0 : rnd(1, 2048));
+        cfg_tok[p].host_depth = 16'(rnd(0, 3) == 0 ? 0 : rnd(1, 32));
+        cfg_tok[p].bg_rate    = 16'(rnd(0, 4000));
+        cfg_tok[p].bg_depth   = 16'(rnd(0, 640));
+        cfg_part[p].hard      = rnd(0, 1);
+      end
+    end
+    for (int e = 0; e < NumEng; e++) begin
+      int p;
+      p = rnd(0, NumPart - 1);
+      start_valid[e] = u_fv.bg_ok[p] && rnd(0, 99) < 20;
+      start_part[e] = PartW'(p);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NumPart; p++) begin
+      if (u_fv.started_q && int'(u_fv.wait_q[p]) > wait_max) wait_max = int'(u_fv.wait_q[p]);
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    // every partition in share to start with, so the in-share group is full
+    for (int p = 0; p < NumPart; p++) begin
+      cfg_tok[p].host_rate  = 16'd64;
+      cfg_tok[p].host_depth = 16'd8;
+    end
+    while (cyc < Cycles) @(posedge clk);
+    // the bound is exercised, not only met
+    if (wait_max < int'(NumPart) / 2) begin
+      $display("TEST FAILED: qos_fv_sim: longest wait %0d slots, too short to test the bound",
+               wait_max);
+      $fatal(1);
+    end
+    $display("MEASURE qos_fv_sim: %0d cycles, longest wait %0d slots, bound %0d", Cycles, wait_max,
+             NumPart - 1);
+    $display("TEST PASSED: qos_fv_sim");
+    $finish;
+  end
+
+endmodule
