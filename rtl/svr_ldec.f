@@ -1,5 +1,6 @@
 rtl/ldec/svr_ldec_pkg.sv
 rtl/ldec/svr_ldec_psum.sv
+rtl/ldec/svr_ldec_wram.sv
 rtl/ldec/svr_ldec_form.sv
 rtl/ldec/svr_ldec_locate.sv
 rtl/ldec/svr_ldec_unpack.sv

@@ -40,6 +40,10 @@ module tb_ldec;
   svr_hwr_t                hwr;
   logic                    err_valid;
   svr_err_t                err;
+  logic                    crd_valid;
+  svr_crd_t                crd;
+  logic                    mark_valid;
+  logic       [  EngW-1:0] mark;
 
   svr_ldec u_dut (
       .clk_i                  (clk),
@@ -60,6 +64,10 @@ module tb_ldec;
       .ldec_hif_rd_o          (hrd),
       .ldec_hif_wr_valid_o    (hwr_valid),
       .ldec_hif_wr_o          (hwr),
+      .ldec_eng_rd_valid_o    (crd_valid),
+      .ldec_eng_rd_o          (crd),
+      .ldec_eng_mark_valid_o  (mark_valid),
+      .ldec_eng_mark_o        (mark),
       .ldec_csr_err_valid_o   (err_valid),
       .ldec_csr_err_o         (err)
   );
@@ -160,13 +168,16 @@ module tb_ldec;
     svr_err_e   code;
     bit [47:0]  addr;
     bit         rtn_error;
+    int         seq;         // order of acceptance by the DUT
   } pend_t;
 
 
   pend_t rd_pend[int];  // by {merge, tracker}
   pend_t wr_pend[int];  // by write tracker
+  pend_t cp_pend[int];  // by {engine, copy slot}
   bit rd_busy[NumRdTrk];
   bit wr_busy[NumWrTrk];
+  bit cp_busy[NumEng*CopySlots];
   int err_expect[string];
   int unsigned reads_done;
   int unsigned writes_done;
@@ -176,6 +187,14 @@ module tb_ldec;
   int unsigned two_beat_reads;
   int unsigned two_beat_writes;
   int unsigned chunk_crossings;
+  int unsigned copies_done;
+  int unsigned copy_local;
+  int unsigned copy_two_beat;
+  int unsigned copy_errors;
+  int unsigned marks_seen;
+  int unsigned adjacent_beats;
+  int unsigned store_offset[3];  // store read 0, 1, 2 or more cycles after its write
+  int unsigned copy_places[8];  // copy reads by placement
   bit pair_seen[9][9];  // layout class, new class of in-place writes
   bit form_seen[256];  // headers of lines decoded without error
 
@@ -192,6 +211,7 @@ module tb_ldec;
     bit         store_valid;
     svr_store_t store;
     bit         silent;       // no tracker and no completion
+    int         store_when;   // 0 at launch, 1 with the operation, 2 at its acceptance
   } gen_t;
 
   gen_t     gen_q[$];
@@ -437,6 +457,7 @@ module tb_ldec;
       p.code       = ErrNone;
       p.addr       = '0;
       p.rtn_error  = 1'b0;
+      p.seq        = -1;
       return p;
     endfunction
 
@@ -503,7 +524,7 @@ module tb_ldec;
     // Read or merge of one line
     // ------------------------------------------------------------------------
     function automatic void issue_read(int pg_idx, int line, bit merge, bit fault = 1'b0,
-                                       bit check_image = 1'b1);
+                                       bit check_image = 1'b1, bit copy = 1'b0, int eng = 0);
       svr_mop_t m;
       pend_t    p;
       int       trk;
@@ -511,11 +532,16 @@ module tb_ldec;
       int       offset;
       int       slot;
       page_t    pg;
-      trk     = 0;
-      pg      = pages[pg_idx];
-      m       = '0;
-      m.lop   = page_lop(pg, merge ? LopMerge : LopRead, trk, line);
-      m.desc  = pg.desc;
+      trk    = 0;
+      pg     = pages[pg_idx];
+      m      = '0;
+      m.lop  = page_lop(pg, copy ? LopCopyRd : merge ? LopMerge : LopRead, trk, line);
+      m.desc = pg.desc;
+      // a copy read names its engine, and the launch picks the slot
+      if (copy) begin
+        m.lop.trk  = TrkW'(eng << CopySlotW);
+        m.lop.prio = PrioBg;
+      end
       m.resp  = RespOkay;
       p       = pend_none();
       p.lop   = m.lop;
@@ -543,7 +569,14 @@ module tb_ldec;
           m.place  = PlaceFrame;
           m.cls    = pg.desc.cls[line];
           p.access = 1'b1;
-          expect_decode(p, 8, expect_line_at(frame_byte(pg, line)));
+          // class 0 of the uncompressed tier is a zero line with no access
+          if (copy && pg.desc.cls[line] == 0) begin
+            m.place  = PlaceNone;
+            p.access = 1'b0;
+            p.data   = '0;
+          end else begin
+            expect_decode(p, 8, expect_line_at(frame_byte(pg, line)));
+          end
         end
         default: begin
           slot = slot_of(pg, line);
@@ -581,15 +614,21 @@ module tb_ldec;
         fail($sformatf(
              "test image of page %0d line %0d disagrees with the model decode", pg_idx, line));
       end
+      // copy errors are the engine's to log
+      if (copy) begin
+        p.log = 1'b0;
+        copy_places[m.place]++;
+      end
       if (p.log) expect_err(p.code, int'(m.lop.part), pg.region, p.addr);
-      gen_q.push_back('{mop: m, pend: p, store_valid: 1'b0, store: '0, silent: 1'b0});
+      gen_q.push_back('{mop: m, pend: p, store_valid: 1'b0, store: '0, silent: 1'b0,
+                      store_when: 0});
     endfunction
 
     // ------------------------------------------------------------------------
     // Write of one line
     // ------------------------------------------------------------------------
     function automatic void issue_write(int pg_idx, int line, bit [511:0] data,
-                                        bit [63:0] strb = '1, bit fault = 1'b0);
+                                        bit [63:0] strb = '1, bit fault = 1'b0, int store_when = 0);
       svr_mop_t         m;
       pend_t            p;
       int               trk;
@@ -693,7 +732,8 @@ module tb_ldec;
 
       // svr_lcmp's store buffer write goes ahead of the operation
       gen_q.push_back('{mop: m, pend: p, store_valid: 1'b1,
-                      store: '{payload: payload, strb: strb, raw: data}, silent: 1'b0});
+                      store: '{payload: payload, strb: strb, raw: data}, silent: 1'b0,
+                      store_when: store_when});
     endfunction
 
     function automatic void read_page(int pg_idx);
@@ -883,7 +923,118 @@ module tb_ldec;
                    }));
       end
       p = pend_none();
-      gen_q.push_back('{mop: m, pend: p, store_valid: 1'b0, store: '0, silent: 1'b1});
+      gen_q.push_back('{mop: m, pend: p, store_valid: 1'b0, store: '0, silent: 1'b1,
+                      store_when: 0});
+    endfunction
+
+    // Commit marker of an engine: no access and no completion, only the marker
+    function automatic void issue_marker(int eng);
+      svr_mop_t m;
+      m         = '0;
+      m.lop.op  = LopCommit;
+      m.lop.trk = TrkW'(eng);
+      m.place   = PlaceNone;
+      m.resp    = RespOkay;
+      gen_q.push_back('{mop: m, pend: pend_none(), store_valid: 1'b0, store: '0, silent: 1'b1,
+                      store_when: 0});
+    endfunction
+
+    // Uncompressed page at a high frame, with lines of every natural class
+    // and zero lines of class 0
+    function automatic int add_frame_page(bit [26:0] frame);
+      int pg;
+      pg = add_flat_page(KindFrame);
+      used_chunk.delete(pages[pg].desc.chunk[0]);
+      pages[pg].desc.chunk[0] = frame;
+      for (int line = 0; line < 64; line++) begin
+        bit [511:0] data;
+        data = line_of_class(line % 9 == 0 ? 0 : $urandom_range(1, 8) == 8 ? 8 : 2);
+        pages[pg].desc.cls[line] = 4'(natural_class(data));
+        image[pg][line] = data;
+        preload = 1'b1;
+        if (data != '0) put_line_at(frame_byte(pages[pg], line), data, '1, 64);
+        preload = 1'b0;
+      end
+      return pg;
+    endfunction
+
+    // Copy reads of every layout beside host traffic and commit markers
+    function automatic void scenario_copy();
+      int packed_pg;
+      int cross_pg;
+      int frame_pg;
+      int slot_pg;
+      int empty_pg;
+      packed_pg = add_packed_page(4);
+      cross_pg  = add_packed_page(2);
+      frame_pg  = add_frame_page(27'h7FF_FFF8);
+      slot_pg   = add_packed_page(3);
+      empty_pg  = add_packed_page(0);
+      // two lines of the slot page grown into slots
+      issue_write(slot_pg, 5, line_of_class(8));
+      issue_write(slot_pg, 40, line_of_class(8));
+      for (int round = 0; round < 3; round++) begin
+        for (int line = 0; line < 64; line++) begin
+          int eng = $urandom_range(0, NumEng - 1);
+          issue_read(packed_pg, line, 1'b0, 1'b0, 1'b1, 1'b1, eng);
+          issue_read(cross_pg, line, 1'b0, 1'b0, 1'b1, 1'b1, eng);
+          issue_read(frame_pg, line, 1'b0, 1'b0, 1'b1, 1'b1, 1 - eng);
+          issue_read(slot_pg, line, 1'b0, 1'b0, 1'b1, 1'b1, eng);
+          issue_read(empty_pg, line, 1'b0, 1'b0, 1'b1, 1'b1, 1 - eng);
+          if ($urandom_range(0, 7) == 0) issue_read(packed_pg, line, 1'b0, 1'b1, 1'b1, 1'b1, eng);
+          unique case ($urandom_range(
+              0, 3
+          ))
+            0: issue_read(packed_pg, $urandom_range(0, 63), $urandom_range(0, 1));
+            1: issue_write(frame_pg, $urandom_range(0, 63), {16{$urandom()}});
+            2: issue_marker($urandom_range(0, NumEng - 1));
+            default: ;
+          endcase
+        end
+      end
+    endfunction
+
+    // Commit markers between writes and reads under backpressure
+    function automatic void scenario_mark();
+      int pg;
+      int home;
+      pg   = add_packed_page(2);
+      home = add_flat_page(KindHome);
+      for (int i = 0; i < 1500; i++) begin
+        int line = $urandom_range(0, 63);
+        unique case ($urandom_range(
+            0, 5
+        ))
+          0: issue_write(pg, line, line_of_class(fit_class(7)));
+          1: issue_write(home, line, line_of_class(fit_class(8)));
+          2: issue_read(pg, line, 1'b0);
+          3: issue_read(pg, line, 1'b0, 1'b0, 1'b1, 1'b1, $urandom_range(0, NumEng - 1));
+          default: issue_marker($urandom_range(0, NumEng - 1));
+        endcase
+      end
+    endfunction
+
+    // Store buffer writes timed at, one before and two or more before the
+    // read of their entry, and packed reads whose beats return back to back
+    function automatic void scenario_store();
+      int home;
+      int pg;
+      int classes[6] = '{0, 1, 2, 3, 5, 8};
+      home = add_flat_page(KindHome);
+      pg   = add_packed_page(2);
+      for (int i = 0; i < 600; i++) begin
+        int line = $urandom_range(0, 63);
+        unique case ($urandom_range(
+            0, 3
+        ))
+          0, 1:
+          issue_write(home, line, line_of_class(classes[$urandom_range(1, 5)]), '1, 1'b0,
+                      $urandom_range(0, 2));
+          2: issue_read(home, line, $urandom_range(0, 1));
+          default: issue_read(pg, line, 1'b0);
+        endcase
+      end
+      read_page(home);
     endfunction
 
     // Every class against every low header code, over random stored bytes
@@ -979,15 +1130,19 @@ module tb_ldec;
   ldec_env env = new;
 
   // Operations take a free tracker in order, and a write's store buffer
-  // entry is written before its operation is offered
-  function automatic bit launch_next(output bit has_store, output int trk,
-                                     output svr_store_t entry);
+  // entry is written before its operation is offered, or later when the test
+  // times it against the operation
+  function automatic bit launch_next(output bit has_store, output int trk, output svr_store_t entry,
+                                     output int store_when);
     gen_t g;
     bit rd_pool;
+    bit cp_pool;
+    int eng;
     int free[$];
-    has_store = 1'b0;
-    trk       = 0;
-    entry     = '0;
+    has_store  = 1'b0;
+    trk        = 0;
+    entry      = '0;
+    store_when = 0;
     if (gen_q.size() == 0) return 1'b0;
     g = gen_q[0];
     if (g.silent) begin
@@ -996,8 +1151,14 @@ module tb_ldec;
       return 1'b1;
     end
     rd_pool = g.mop.lop.op == LopRead;
+    cp_pool = g.mop.lop.op == LopCopyRd;
+    eng     = int'(g.mop.lop.trk) >> CopySlotW;
     if (rd_pool) begin
       foreach (rd_busy[t]) if (!rd_busy[t]) free.push_back(t);
+    end else if (cp_pool) begin
+      for (int t = eng * CopySlots; t < (eng + 1) * CopySlots; t++) begin
+        if (!cp_busy[t]) free.push_back(t);
+      end
     end else begin
       foreach (wr_busy[t]) if (!wr_busy[t]) free.push_back(t);
     end
@@ -1008,48 +1169,93 @@ module tb_ldec;
     if (rd_pool) begin
       rd_busy[trk] = 1'b1;
       rd_pend[env.rd_key(1'b0, trk)] = g.pend;
+    end else if (cp_pool) begin
+      cp_busy[trk] = 1'b1;
+      cp_pend[trk] = g.pend;
     end else begin
       wr_busy[trk] = 1'b1;
       if (g.mop.lop.op == LopMerge) rd_pend[env.rd_key(1'b1, trk)] = g.pend;
       else wr_pend[trk] = g.pend;
     end
-    has_store = g.store_valid;
-    entry     = g.store;
+    has_store  = g.store_valid;
+    entry      = g.store;
+    store_when = g.store_when;
     mop_q.push_back(g.mop);
     void'(gen_q.pop_front());
     return 1'b1;
   endfunction
 
+  // ==========================================================================
+  // Operation and store buffer driver
+  // ==========================================================================
+  // One process drives both ports, so the timing of a store write against
+  // its operation is exact: at launch the write leads the read of its entry
+  // by two cycles or more, with the operation by one, and at the acceptance
+  // of the operation by none. A launch waits while a timed write is pending,
+  // so two store writes never meet.
+  bit          late_pending;
+  int          late_when;
+  int          late_trk;
+  svr_store_t  late_entry;
+  int unsigned store_cycle  [NumWrTrk];
+
+  task automatic store_write(input int trk, input svr_store_t entry);
+    store_valid <= 1'b1;
+    store_trk   <= WrTrkW'(trk);
+    store       <= entry;
+    store_cycle[trk] = cycle + 1;
+  endtask
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      mop_valid   <= 1'b0;
       store_valid <= 1'b0;
+      late_pending = 1'b0;
     end else begin
       bit         has_store;
+      bit         stored;
       int         trk;
+      int         when;
       svr_store_t entry;
       store_valid <= 1'b0;
-      if (launch_next(has_store, trk, entry) && has_store) begin
-        store_valid <= 1'b1;
-        store_trk   <= WrTrkW'(trk);
-        store       <= entry;
-      end
-    end
-  end
+      stored = 1'b0;
 
-  // ==========================================================================
-  // Operation driver
-  // ==========================================================================
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mop_valid <= 1'b0;
-    end else if (!mop_valid || mop_ready) begin
-      if (mop_valid) void'(mop_q.pop_front());
-      if (mop_q.size() != 0 && $urandom_range(0, 99) < mop_rate) begin
-        mop_valid <= 1'b1;
-        mop       <= mop_q[0];
-      end else begin
-        mop_valid <= 1'b0;
-        mop       <= 'x;
+      // acceptance of a write whose store write waits for it
+      if (mop_valid && mop_ready && late_pending && late_when == 2 && mop.lop.op == LopWrite
+          && int'(mop.lop.trk) == late_trk) begin
+        store_write(late_trk, late_entry);
+        late_pending = 1'b0;
+        stored       = 1'b1;
+      end
+
+      // operation
+      if (!mop_valid || mop_ready) begin
+        if (mop_valid) void'(mop_q.pop_front());
+        if (mop_q.size() != 0 && $urandom_range(0, 99) < mop_rate) begin
+          mop_valid <= 1'b1;
+          mop       <= mop_q[0];
+          if (late_pending && late_when == 1 && mop_q[0].lop.op == LopWrite
+              && int'(mop_q[0].lop.trk) == late_trk) begin
+            store_write(late_trk, late_entry);
+            late_pending = 1'b0;
+            stored       = 1'b1;
+          end
+        end else begin
+          mop_valid <= 1'b0;
+          mop       <= 'x;
+        end
+      end
+
+      // launch
+      if (!late_pending && !stored && launch_next(has_store, trk, entry, when) && has_store) begin
+        if (when == 0) begin
+          store_write(trk, entry);
+        end else begin
+          late_pending = 1'b1;
+          late_when    = when;
+          late_trk     = trk;
+          late_entry   = entry;
+        end
       end
     end
   end
@@ -1101,10 +1307,16 @@ module tb_ldec;
       p.beats_seen++;
       wr_pend[key] = p;
     end else begin
-      if (req.tag.src != SrcHostRd && req.tag.src != SrcMerge) fail("read with a wrong source");
-      key = env.rd_key(req.tag.src == SrcMerge, int'(req.tag.idx));
-      if (!rd_pend.exists(key)) fail($sformatf("read for idle tracker %0d", key));
-      p = rd_pend[key];
+      if (!(req.tag.src inside {SrcHostRd, SrcMerge, SrcCopyRd})) fail("read with a wrong source");
+      if (req.tag.src == SrcCopyRd) begin
+        key = int'(req.tag.idx);
+        if (!cp_pend.exists(key)) fail($sformatf("copy read for idle slot %0d", key));
+        p = cp_pend[key];
+      end else begin
+        key = env.rd_key(req.tag.src == SrcMerge, int'(req.tag.idx));
+        if (!rd_pend.exists(key)) fail($sformatf("read for idle tracker %0d", key));
+        p = rd_pend[key];
+      end
       if (!p.access) fail("read request for a local completion");
       if (req.narrow != p.narrow) fail("read narrow flag");
       env.touch(line_addr);
@@ -1121,15 +1333,18 @@ module tb_ldec;
           p.rtn_error = 1'b1;
           p.resp      = RespSlverr;
           p.data      = '0;
-          p.log       = 1'b1;
-          p.code      = ErrHostRd;
-          env.expect_err(p.code, int'(p.lop.part), int'(p.lop.region), p.addr);
+          if (req.tag.src != SrcCopyRd) begin
+            p.log  = 1'b1;
+            p.code = ErrHostRd;
+            env.expect_err(p.code, int'(p.lop.part), int'(p.lop.region), p.addr);
+          end
         end
       end
       r.due = cycle + $urandom_range(lat_min, lat_max);
       rtn_pool.push_back(r);
       p.beats_seen++;
-      rd_pend[key] = p;
+      if (req.tag.src == SrcCopyRd) cp_pend[key] = p;
+      else rd_pend[key] = p;
     end
     if (p.beats_seen > p.beats) fail("more beats than the line needs");
     if (req.prio != p.lop.prio || req.part != p.lop.part) fail("request priority or partition");
@@ -1179,8 +1394,19 @@ module tb_ldec;
   int unsigned     queue_full_stalls = 0;
   int unsigned     resets = 0;
 
+  typedef struct {
+    int seq;
+    int eng;
+  } mark_t;
+
+  int       mop_seq = 0;
+  mark_t    mark_q                [$];
+  logic     prev_rtn_valid = 1'b0;
+  svr_drd_t prev_rtn;
+
   always @(negedge clk) begin
-    if (!rst_n && (mop_ready || req_valid || hrd_valid || hwr_valid || err_valid)) begin
+    if (!rst_n && (mop_ready || req_valid || hrd_valid || hwr_valid || err_valid || crd_valid
+                   || mark_valid)) begin
       fail("port active in reset");
     end
     if (rst_n) begin
@@ -1192,6 +1418,102 @@ module tb_ldec;
       if (req_valid && req_ready) begin
         accept_request();
         write_accepted = req.write;
+      end
+
+      // Order of acceptance, and the commit markers expected in that order
+      // (an operation refused in placement has no tracker of its own)
+      if (mop_valid && mop_ready && mop.place != PlaceNack) begin
+        key = int'(mop.lop.trk);
+        unique case (mop.lop.op)
+          LopRead:
+          if (rd_pend.exists(env.rd_key(1'b0, key))) rd_pend[env.rd_key(1'b0, key)].seq = mop_seq;
+          LopMerge:
+          if (rd_pend.exists(env.rd_key(1'b1, key))) rd_pend[env.rd_key(1'b1, key)].seq = mop_seq;
+          LopWrite: begin
+            if (wr_pend.exists(key)) wr_pend[key].seq = mop_seq;
+            // the store read of a write follows its acceptance by one cycle,
+            // and a store write held for the acceptance comes with that read
+            if (late_pending && late_when == 2 && late_trk == key) begin
+              store_offset[0]++;
+            end else if (cycle + 1 >= store_cycle[key]) begin
+              store_offset[(cycle+1-store_cycle[key])>2?2 : (cycle+1-store_cycle[key])]++;
+            end else begin
+              fail("store write after the read of its entry");
+            end
+          end
+          LopCopyRd: if (cp_pend.exists(key)) cp_pend[key].seq = mop_seq;
+          LopCommit: mark_q.push_back('{seq: mop_seq, eng: key});
+          default: ;
+        endcase
+        mop_seq++;
+      end
+
+      // A marker comes after every operation ahead of its commit has had
+      // its last beat accepted
+      if (mark_valid) begin
+        mark_t want;
+        if (mark_q.size() == 0) fail("commit marker with no commit");
+        want = mark_q.pop_front();
+        if (int'(mark) != want.eng)
+          fail($sformatf("marker of engine %0d, expected %0d", mark, want.eng));
+        foreach (rd_pend[k]) begin
+          if (rd_pend[k].seq >= 0 && rd_pend[k].seq < want.seq && rd_pend[k].beats_seen != rd_pend[k].beats) begin
+            fail($sformatf(
+                 "marker %0d before read %0d (seq %0d, %0d of %0d beats) was accepted",
+                 want.seq,
+                 k,
+                 rd_pend[k].seq,
+                 rd_pend[k].beats_seen,
+                 rd_pend[k].beats
+                 ));
+          end
+        end
+        foreach (wr_pend[k]) begin
+          if (wr_pend[k].seq >= 0 && wr_pend[k].seq < want.seq && wr_pend[k].beats_seen != wr_pend[k].beats) begin
+            fail("marker before a write ahead of it was accepted");
+          end
+        end
+        foreach (cp_pend[k]) begin
+          if (cp_pend[k].seq >= 0 && cp_pend[k].seq < want.seq && cp_pend[k].beats_seen != cp_pend[k].beats) begin
+            fail("marker before a copy read ahead of it was accepted");
+          end
+        end
+        marks_seen++;
+      end
+
+      // Two-beat returns back to back
+      if (rtn_valid && rtn.tag.src inside {SrcHostRd, SrcMerge, SrcCopyRd}) begin
+        svr_rdctx_t ctx;
+        ctx = svr_rdctx_t'(rtn.ctx);
+        if (ctx.two_beat && prev_rtn_valid && prev_rtn.tag == rtn.tag) adjacent_beats++;
+      end
+      prev_rtn_valid = rtn_valid;
+      prev_rtn       = rtn;
+
+      // Copy lines
+      if (crd_valid) begin
+        key = int'({crd.eng, crd.slot});
+        if (!cp_pend.exists(key)) fail($sformatf("copy line for idle slot %0d", key));
+        p = cp_pend[key];
+        if (p.beats_seen != p.beats) fail("copy line before all its beats were issued");
+        if (crd.resp != p.resp) begin
+          fail($sformatf("copy of line %0d: resp %0d expected %0d", p.lop.line, crd.resp, p.resp));
+        end
+        if (crd.data !== p.data) begin
+          fail($sformatf(
+               "copy of page %0d line %0d: data\n %h\nexpected\n %h",
+               p.lop.page,
+               p.lop.line,
+               crd.data,
+               p.data
+               ));
+        end
+        if (!p.access) copy_local++;
+        if (p.beats == 2) copy_two_beat++;
+        if (p.resp != RespOkay) copy_errors++;
+        cp_pend.delete(key);
+        cp_busy[key] = 1'b0;
+        copies_done++;
       end
 
       if (trace && hrd_valid)
@@ -1314,10 +1636,12 @@ module tb_ldec;
   task automatic drain();
     int unsigned idle;
     idle = 0;
-    while (gen_q.size() != 0 || mop_q.size() != 0 || rd_pend.size() != 0 || wr_pend.size() != 0) begin
+    while (gen_q.size() != 0 || mop_q.size() != 0 || rd_pend.size() != 0 || wr_pend.size() != 0
+           || cp_pend.size() != 0 || late_pending) begin
       @(posedge clk);
     end
     repeat (10) @(posedge clk);
+    if (mark_q.size() != 0) fail($sformatf("%0d commit markers missing", mark_q.size()));
   endtask
 
   // Reset in mid-traffic: everything in flight is dropped on both sides
@@ -1330,9 +1654,12 @@ module tb_ldec;
     rtn_pool.delete();
     rd_pend.delete();
     wr_pend.delete();
+    cp_pend.delete();
+    mark_q.delete();
     err_expect.delete();
     foreach (rd_busy[t]) rd_busy[t] = 1'b0;
     foreach (wr_busy[t]) wr_busy[t] = 1'b0;
+    foreach (cp_busy[t]) cp_busy[t] = 1'b0;
     resets++;
   endtask
 
@@ -1340,9 +1667,10 @@ module tb_ldec;
   task automatic reset_release();
     bit         has_store;
     int         trk;
+    int         when;
     svr_store_t entry;
     while (gen_q.size() != 0 && gen_q[0].mop.lop.op != LopWrite && launch_next(
-        has_store, trk, entry
+        has_store, trk, entry, when
     )) begin
     end
     rst_n = 1'b1;
@@ -1442,6 +1770,28 @@ module tb_ldec;
         env.scenario_mixed();
         reset_release();
       end
+      "ldec_copy": begin
+        void'($urandom(seed_mix ^ 32'h1009));
+        ready_rate   = 70;
+        mop_rate     = 90;
+        rtn_err_rate = 20;
+        lat_max      = 60;
+        env.scenario_copy();
+      end
+      "ldec_mark": begin
+        void'($urandom(seed_mix ^ 32'h100A));
+        ready_rate = 40;
+        mop_rate   = 90;
+        lat_max    = 40;
+        env.scenario_mark();
+      end
+      "ldec_store_fwd": begin
+        // fixed latency, so the two beats of a line return back to back
+        void'($urandom(seed_mix ^ 32'h100B));
+        lat_min = 12;
+        lat_max = 12;
+        env.scenario_store();
+      end
       "ldec_stream": begin
         // returns back to back, local completions only in the gaps
         void'($urandom(seed_mix ^ 32'h1006));
@@ -1487,6 +1837,31 @@ module tb_ldec;
           end
         end
       end
+    end
+    if (test_name == "ldec_copy") begin
+      $display(
+          "MEASURE ldec copy: %0d copy lines (%0d two-beat, %0d local, %0d errors), frame %0d packed %0d slot %0d none %0d",
+          copies_done, copy_two_beat, copy_local, copy_errors, copy_places[PlaceFrame],
+          copy_places[PlacePacked], copy_places[PlaceSlot], copy_places[PlaceNone]);
+      if (copy_two_beat == 0 || copy_local == 0 || copy_errors == 0) fail("copy cases not covered");
+      if (copy_places[PlaceFrame] == 0 || copy_places[PlacePacked] == 0
+          || copy_places[PlaceSlot] == 0 || copy_places[PlaceNone] == 0) begin
+        fail("copy placements not covered");
+      end
+      if (copies_done != copy_places.sum()) fail("copy lines missing");
+    end
+    if (test_name inside {"ldec_copy", "ldec_mark"}) begin
+      $display("MEASURE ldec %s: %0d commit markers", test_name, marks_seen);
+      if (marks_seen < 20) fail("too few commit markers");
+    end
+    if (test_name == "ldec_store_fwd") begin
+      $display(
+          "MEASURE ldec store: reads %0d in the cycle of the store write, %0d one cycle after, %0d later; %0d back-to-back beat pairs",
+          store_offset[0], store_offset[1], store_offset[2], adjacent_beats);
+      if (store_offset[0] == 0 || store_offset[1] == 0 || store_offset[2] == 0) begin
+        fail("store write timings not covered");
+      end
+      if (adjacent_beats == 0) fail("no two-beat line returned back to back");
     end
     $display("TEST PASSED: %s", test_name);
     $finish;

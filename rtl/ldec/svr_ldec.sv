@@ -30,6 +30,12 @@ module svr_ldec
     output logic     ldec_hif_wr_valid_o,
     output svr_hwr_t ldec_hif_wr_o,
 
+    output logic     ldec_eng_rd_valid_o,
+    output svr_crd_t ldec_eng_rd_o,
+
+    output logic            ldec_eng_mark_valid_o,
+    output logic [EngW-1:0] ldec_eng_mark_o,
+
     output logic     ldec_csr_err_valid_o,
     output svr_err_t ldec_csr_err_o
 );
@@ -46,11 +52,12 @@ module svr_ldec
   logic       [WrTrkW-1:0] store_rd_trk;
   svr_store_t              store_rd;
 
-  svr_ram_1r1w #(
+  svr_ldec_wram #(
       .Words(NumWrTrk),
       .Width($bits(svr_store_t))
   ) u_store_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .rd_en_i  (store_rd_en),
       .rd_addr_i(store_rd_trk),
       .rd_data_o(store_rd),
@@ -70,26 +77,28 @@ module svr_ldec
   svr_ldec_info_t               info_wr;
 
   svr_ldec_locate u_locate (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .mdc_ldec_valid_i   (mdc_ldec_valid_i),
-      .mdc_ldec_ready_o   (mdc_ldec_ready_o),
-      .mdc_ldec_op_i      (mdc_ldec_op_i),
-      .store_rd_en_o      (store_rd_en),
-      .store_rd_trk_o     (store_rd_trk),
-      .store_rd_i         (store_rd),
-      .ldec_msch_valid_o  (ldec_msch_valid_o),
-      .ldec_msch_ready_i  (ldec_msch_ready_i),
-      .ldec_msch_req_o    (ldec_msch_req_o),
-      .ldec_msch_wdata_o  (ldec_msch_wdata_o),
-      .ldec_hif_wr_valid_o(ldec_hif_wr_valid_o),
-      .ldec_hif_wr_o      (ldec_hif_wr_o),
-      .done_valid_o       (done_in_valid),
-      .done_ready_i       (done_in_ready),
-      .done_o             (done_in),
-      .info_wr_en_o       (info_wr_en),
-      .info_wr_idx_o      (info_wr_idx),
-      .info_wr_o          (info_wr)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .mdc_ldec_valid_i     (mdc_ldec_valid_i),
+      .mdc_ldec_ready_o     (mdc_ldec_ready_o),
+      .mdc_ldec_op_i        (mdc_ldec_op_i),
+      .store_rd_en_o        (store_rd_en),
+      .store_rd_trk_o       (store_rd_trk),
+      .store_rd_i           (store_rd),
+      .ldec_msch_valid_o    (ldec_msch_valid_o),
+      .ldec_msch_ready_i    (ldec_msch_ready_i),
+      .ldec_msch_req_o      (ldec_msch_req_o),
+      .ldec_msch_wdata_o    (ldec_msch_wdata_o),
+      .ldec_hif_wr_valid_o  (ldec_hif_wr_valid_o),
+      .ldec_hif_wr_o        (ldec_hif_wr_o),
+      .done_valid_o         (done_in_valid),
+      .done_ready_i         (done_in_ready),
+      .done_o               (done_in),
+      .info_wr_en_o         (info_wr_en),
+      .info_wr_idx_o        (info_wr_idx),
+      .info_wr_o            (info_wr),
+      .ldec_eng_mark_valid_o(ldec_eng_mark_valid_o),
+      .ldec_eng_mark_o      (ldec_eng_mark_o)
   );
 
   // ==========================================================================
@@ -121,6 +130,7 @@ module svr_ldec
   // Return path
   // ==========================================================================
   logic     dec_valid;
+  logic     dec_copy;
   svr_hrd_t dec_rd;
   logic     dec_log;
   svr_err_t dec_err;
@@ -134,6 +144,7 @@ module svr_ldec
       .info_wr_idx_i  (info_wr_idx),
       .info_wr_i      (info_wr),
       .dec_valid_o    (dec_valid),
+      .dec_copy_o     (dec_copy),
       .dec_rd_o       (dec_rd),
       .dec_log_o      (dec_log),
       .dec_err_o      (dec_err)
@@ -142,8 +153,11 @@ module svr_ldec
   // ==========================================================================
   // Output stage
   // ==========================================================================
-  // Decoded lines cannot wait, so local completions take the idle cycles
+  // Decoded lines cannot wait, so local completions take the idle cycles. Host
+  // and copy lines share one output register, and trk of a copy line holds
+  // its engine and slot.
   logic     out_rd_valid_q;
+  logic     out_eng_valid_q;
   svr_hrd_t out_rd_q;
   logic     out_err_valid_q;
   svr_err_t out_err_q;
@@ -153,12 +167,15 @@ module svr_ldec
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_rd_valid_q  <= 1'b0;
+      out_eng_valid_q <= 1'b0;
       out_err_valid_q <= 1'b0;
     end else if (dec_valid) begin
-      out_rd_valid_q  <= 1'b1;
+      out_rd_valid_q  <= !dec_copy;
+      out_eng_valid_q <= dec_copy;
       out_err_valid_q <= dec_log;
     end else begin
-      out_rd_valid_q  <= done_out_valid && done_out.rd;
+      out_rd_valid_q  <= done_out_valid && done_out.rd && !done_out.copy;
+      out_eng_valid_q <= done_out_valid && done_out.rd && done_out.copy;
       out_err_valid_q <= done_out_valid && done_out.log;
     end
   end
@@ -181,6 +198,12 @@ module svr_ldec
 
   assign ldec_hif_rd_valid_o  = out_rd_valid_q;
   assign ldec_hif_rd_o        = out_rd_q;
+
+  assign ldec_eng_rd_valid_o  = out_eng_valid_q;
+  assign ldec_eng_rd_o.eng    = out_rd_q.trk[CopyIdxW-1:CopySlotW];
+  assign ldec_eng_rd_o.slot   = out_rd_q.trk[CopySlotW-1:0];
+  assign ldec_eng_rd_o.resp   = out_rd_q.resp;
+  assign ldec_eng_rd_o.data   = out_rd_q.data;
   assign ldec_csr_err_valid_o = out_err_valid_q;
   assign ldec_csr_err_o       = out_err_q;
 

@@ -7,28 +7,26 @@ module svr_ldec_chk
   import svr_pkg::*;
   import svr_ldec_pkg::*;
 (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic                        mdc_ldec_valid_i,
-    input logic                        mdc_ldec_ready_o,
-    input svr_mop_t                    mdc_ldec_op_i,
-    input logic                        lcmp_ldec_store_valid_i,
-    input logic           [WrTrkW-1:0] lcmp_ldec_store_trk_i,
-    input logic                        ldec_msch_valid_o,
-    input logic                        ldec_msch_ready_i,
-    input svr_dreq_t                   ldec_msch_req_o,
-    input svr_wdata_t                  ldec_msch_wdata_o,
-    input logic                        ldec_hif_rd_valid_o,
-    input logic                        ldec_hif_wr_valid_o,
+    input logic           clk_i,
+    input logic           rst_ni,
+    input logic           mdc_ldec_valid_i,
+    input logic           mdc_ldec_ready_o,
+    input svr_mop_t       mdc_ldec_op_i,
+    input logic           ldec_msch_valid_o,
+    input logic           ldec_msch_ready_i,
+    input svr_dreq_t      ldec_msch_req_o,
+    input svr_wdata_t     ldec_msch_wdata_o,
+    input logic           ldec_hif_rd_valid_o,
+    input logic           ldec_hif_wr_valid_o,
     /* verilator lint_off UNUSEDSIGNAL */  // only resp and credit are checked
-    input svr_hwr_t                    ldec_hif_wr_o,
+    input svr_hwr_t       ldec_hif_wr_o,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                        ldec_csr_err_valid_o,
-    input logic                        store_rd_en,
-    input logic           [WrTrkW-1:0] store_rd_trk,
-    input logic                        done_in_valid,
-    input logic                        done_in_ready,
-    input svr_ldec_done_t              done_in
+    input logic           ldec_csr_err_valid_o,
+    input logic           ldec_eng_rd_valid_o,
+    input logic           ldec_eng_mark_valid_o,
+    input logic           done_in_valid,
+    input logic           done_in_ready,
+    input svr_ldec_done_t done_in
 );
 
   /* verilator lint_off UNUSEDSIGNAL */  // only the beat fields are checked
@@ -69,7 +67,8 @@ module svr_ldec_chk
   a_reset_quiet :
   assert property (@(negedge clk_i)
     !rst_ni |-> !mdc_ldec_ready_o && !ldec_msch_valid_o && !ldec_hif_rd_valid_o &&
-                !ldec_hif_wr_valid_o && !ldec_csr_err_valid_o);
+                !ldec_hif_wr_valid_o && !ldec_csr_err_valid_o && !ldec_eng_rd_valid_o &&
+                !ldec_eng_mark_valid_o);
 
   // ==========================================================================
   // Requests
@@ -82,6 +81,11 @@ module svr_ldec_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ldec_msch_valid_o && ldec_msch_req_o.write && ldec_msch_req_o.narrow |->
       ldec_msch_wdata_o.strb[HostStrbW-1:HostStrbW/2] == '0);
+
+  a_copy_read_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ldec_msch_valid_o && ldec_msch_req_o.tag.src == SrcCopyRd |-> !ldec_msch_req_o.write
+      && ldec_msch_req_o.tag.idx[TrkW-1:CopyIdxW] == '0);
 
   a_read_offset_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -108,36 +112,35 @@ module svr_ldec_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_in_valid |-> done_in.rd || done_in.log);
 
-  // ==========================================================================
-  // Store buffer
-  // ==========================================================================
-  // A store write never meets the read of its own entry, because the
-  // operation passes svr_mdc after the write
-  a_store_no_collision :
+  // Host lines and copy lines share the output register
+  a_one_line_out :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lcmp_ldec_store_valid_i && store_rd_en |-> lcmp_ldec_store_trk_i != store_rd_trk);
+    !(ldec_hif_rd_valid_o && ldec_eng_rd_valid_o));
+
+  // Copy errors are logged by the engines
+  a_copy_no_log :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_in_valid && done_in.copy |-> !done_in.log);
 
 endmodule
 
 bind svr_ldec svr_ldec_chk u_svr_ldec_chk (
-    .clk_i                  (clk_i),
-    .rst_ni                 (rst_ni),
-    .mdc_ldec_valid_i       (mdc_ldec_valid_i),
-    .mdc_ldec_ready_o       (mdc_ldec_ready_o),
-    .mdc_ldec_op_i          (mdc_ldec_op_i),
-    .lcmp_ldec_store_valid_i(lcmp_ldec_store_valid_i),
-    .lcmp_ldec_store_trk_i  (lcmp_ldec_store_trk_i),
-    .ldec_msch_valid_o      (ldec_msch_valid_o),
-    .ldec_msch_ready_i      (ldec_msch_ready_i),
-    .ldec_msch_req_o        (ldec_msch_req_o),
-    .ldec_msch_wdata_o      (ldec_msch_wdata_o),
-    .ldec_hif_rd_valid_o    (ldec_hif_rd_valid_o),
-    .ldec_hif_wr_valid_o    (ldec_hif_wr_valid_o),
-    .ldec_hif_wr_o          (ldec_hif_wr_o),
-    .ldec_csr_err_valid_o   (ldec_csr_err_valid_o),
-    .store_rd_en            (store_rd_en),
-    .store_rd_trk           (store_rd_trk),
-    .done_in_valid          (done_in_valid),
-    .done_in_ready          (done_in_ready),
-    .done_in                (done_in)
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .mdc_ldec_valid_i     (mdc_ldec_valid_i),
+    .mdc_ldec_ready_o     (mdc_ldec_ready_o),
+    .mdc_ldec_op_i        (mdc_ldec_op_i),
+    .ldec_msch_valid_o    (ldec_msch_valid_o),
+    .ldec_msch_ready_i    (ldec_msch_ready_i),
+    .ldec_msch_req_o      (ldec_msch_req_o),
+    .ldec_msch_wdata_o    (ldec_msch_wdata_o),
+    .ldec_hif_rd_valid_o  (ldec_hif_rd_valid_o),
+    .ldec_hif_wr_valid_o  (ldec_hif_wr_valid_o),
+    .ldec_hif_wr_o        (ldec_hif_wr_o),
+    .ldec_csr_err_valid_o (ldec_csr_err_valid_o),
+    .ldec_eng_rd_valid_o  (ldec_eng_rd_valid_o),
+    .ldec_eng_mark_valid_o(ldec_eng_mark_valid_o),
+    .done_in_valid        (done_in_valid),
+    .done_in_ready        (done_in_ready),
+    .done_in              (done_in)
 );

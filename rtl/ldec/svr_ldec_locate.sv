@@ -31,7 +31,10 @@ module svr_ldec_locate
 
     output logic                         info_wr_en_o,
     output logic           [AsmIdxW-1:0] info_wr_idx_o,
-    output svr_ldec_info_t               info_wr_o
+    output svr_ldec_info_t               info_wr_o,
+
+    output logic            ldec_eng_mark_valid_o,
+    output logic [EngW-1:0] ldec_eng_mark_o
 );
 
   localparam int unsigned Groups = 8;
@@ -160,6 +163,8 @@ module svr_ldec_locate
 
   // Operation kind
   logic              l2_read;
+  logic              l2_copy;
+  logic              l2_commit;
   logic              l2_answer;
   logic              l2_error;
   logic              l2_placed;
@@ -167,7 +172,9 @@ module svr_ldec_locate
   logic              l2_rsvd_cls;
   logic              l2_access;
 
-  assign l2_read = l2_lop_q.op == LopRead || l2_lop_q.op == LopMerge;
+  assign l2_copy = l2_lop_q.op == LopCopyRd;
+  assign l2_commit = l2_lop_q.op == LopCommit;
+  assign l2_read = l2_lop_q.op == LopRead || l2_lop_q.op == LopMerge || l2_copy;
   // Page-move answers from svr_mdc and refused placements get no completion
   // here, only their error report
   assign l2_answer = (l2_read || l2_write) && l2_placed;
@@ -273,13 +280,22 @@ module svr_ldec_locate
     l2_req.narrow      = l2_narrow;
     l2_req.addr        = l2_addr0;
     l2_req.tag.idx     = l2_lop_q.trk;
-    l2_req.tag.src     = l2_write ? SrcHostWr : (l2_lop_q.op == LopMerge ? SrcMerge : SrcHostRd);
-    l2_req.ctx         = l2_write ? CtxW'(l2_wrctx) : CtxW'(l2_rdctx);
-    l2_req.prio        = l2_lop_q.prio;
-    l2_req.part        = l2_lop_q.part;
+    if (l2_write) begin
+      l2_req.tag.src = SrcHostWr;
+    end else if (l2_lop_q.op == LopMerge) begin
+      l2_req.tag.src = SrcMerge;
+    end else if (l2_copy) begin
+      l2_req.tag.src = SrcCopyRd;
+    end else begin
+      l2_req.tag.src = SrcHostRd;
+    end
+    l2_req.ctx  = l2_write ? CtxW'(l2_wrctx) : CtxW'(l2_rdctx);
+    l2_req.prio = l2_lop_q.prio;
+    l2_req.part = l2_lop_q.part;
   end
 
-  // Local completion
+  // Local completion. Copy reads return their status to the engine, which
+  // logs copy errors itself, so they log nothing here.
   svr_ldec_done_t l2_done;
   svr_ldec_info_t l2_info;
 
@@ -291,6 +307,7 @@ module svr_ldec_locate
   always_comb begin
     l2_done            = '0;
     l2_done.rd         = l2_answer && l2_read;
+    l2_done.copy       = l2_copy;
     l2_done.merge      = l2_lop_q.op == LopMerge;
     l2_done.trk        = l2_lop_q.trk;
     l2_done.resp       = RespOkay;
@@ -299,11 +316,11 @@ module svr_ldec_locate
     l2_done.err.addr   = line_addr(l2_lop_q.page, l2_lop_q.line);
     if (l2_error) begin
       l2_done.resp     = l2_resp_q;
-      l2_done.log      = 1'b1;
+      l2_done.log      = !l2_copy;
       l2_done.err.code = l2_err_q;
     end else if (l2_rsvd_cls) begin
       l2_done.resp     = RespSlverr;
-      l2_done.log      = 1'b1;
+      l2_done.log      = !l2_copy;
       l2_done.err.code = ErrDecode;
     end
   end
@@ -314,6 +331,7 @@ module svr_ldec_locate
   logic                          l3_access_q;
   logic                          l3_read_q;
   logic                          l3_write_q;
+  logic                          l3_commit_q;
   logic                          l3_two_beat_q;
   logic                          l3_second_q;
   svr_dreq_t                     l3_req_q;
@@ -328,6 +346,7 @@ module svr_ldec_locate
       l3_access_q   <= l2_access && l2_answer;
       l3_read_q     <= l2_read;
       l3_write_q    <= l2_write && l2_answer;
+      l3_commit_q   <= l2_commit;
       l3_two_beat_q <= l2_access && l2_two_beat;
       l3_req_q      <= l2_req;
       l3_addr1_q    <= l2_addr1;
@@ -391,9 +410,31 @@ module svr_ldec_locate
   assign done_valid_o         = l3_valid_q && !l3_access_q && l3_push;
   assign done_o               = l3_done_q;
 
+  // Write marker: a commit leaves locate once every operation ahead of it
+  // has had its last beat accepted
+  logic            mark_valid_q;
+  logic [EngW-1:0] mark_eng_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_valid_q <= 1'b0;
+    end else begin
+      mark_valid_q <= l3_local_retire && l3_commit_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (l3_local_retire && l3_commit_q) begin
+      mark_eng_q <= l3_req_q.tag.idx[EngW-1:0];
+    end
+  end
+
+  assign ldec_eng_mark_valid_o = mark_valid_q;
+  assign ldec_eng_mark_o       = mark_eng_q;
+
   // Line identity for the error report of a returning read
-  assign info_wr_en_o         = ldec_msch_valid_o && l3_read_q && !l3_second_q;
-  assign info_wr_idx_o        = asm_index(l3_req_q.tag);
-  assign info_wr_o            = l3_info_q;
+  assign info_wr_en_o          = ldec_msch_valid_o && l3_read_q && !l3_second_q;
+  assign info_wr_idx_o         = asm_index(l3_req_q.tag);
+  assign info_wr_o             = l3_info_q;
 
 endmodule

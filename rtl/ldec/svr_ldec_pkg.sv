@@ -9,14 +9,18 @@ package svr_ldec_pkg;
   // ==========================================================================
   // Assembly and read-info space
   // ==========================================================================
-  // Host reads use entries 0..127 by read tracker and merges 128..191 by write
-  // tracker. Entries 192..255 are kept for the copy engines.
+  // Host reads use entries 0..127 by read tracker, merges 128..191 by write
+  // tracker and copy reads 192..207 by engine and copy slot. Entries 208..255
+  // are unused.
   localparam int unsigned AsmWords = 256;
   localparam int unsigned AsmIdxW = 8;
+  localparam int unsigned AsmCopyPadW = AsmIdxW - 2 - CopyIdxW;
 
   function automatic logic [AsmIdxW-1:0] asm_index(input svr_tag_t tag);
     if (tag.src == SrcMerge) begin
       return {2'b10, tag.idx[WrTrkW-1:0]};
+    end else if (tag.src == SrcCopyRd) begin
+      return {2'b11, {AsmCopyPadW{1'b0}}, tag.idx[CopyIdxW-1:0]};
     end
     return {1'b0, tag.idx[RdTrkW-1:0]};
   endfunction
@@ -38,7 +42,8 @@ package svr_ldec_pkg;
   // Local completion
   // ==========================================================================
   typedef struct packed {
-    logic            rd;     // read or merge completion with zero data
+    logic            rd;     // read, merge or copy read completion with zero data
+    logic            copy;   // copy read: trk holds {engine, slot}
     logic            merge;
     logic [TrkW-1:0] trk;
     svr_resp_e       resp;

@@ -17,12 +17,35 @@ module svr_ldec_return
     input svr_ldec_info_t               info_wr_i,
 
     output logic     dec_valid_o,
+    output logic     dec_copy_o,
     output svr_hrd_t dec_rd_o,
     output logic     dec_log_o,
     output svr_err_t dec_err_o
 );
 
   localparam int unsigned AsmWidth = HostDataW + 1;
+
+  // ==========================================================================
+  // Return register
+  // ==========================================================================
+  // Returns are registered before they address or write the assembly and
+  // read-info macros, so no path from a port of the unit reaches a macro pin
+  logic     rtn_valid_q;
+  svr_drd_t rtn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rtn_valid_q <= 1'b0;
+    end else begin
+      rtn_valid_q <= msch_rd_valid_i && msch_rd_i.tag.src inside {SrcHostRd, SrcMerge, SrcCopyRd};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (msch_rd_valid_i) begin
+      rtn_q <= msch_rd_i;
+    end
+  end
 
   // ==========================================================================
   // Return classify
@@ -37,13 +60,12 @@ module svr_ldec_return
   logic                      rtn_error;
   logic       [AsmWords-1:0] held_q;
 
-  assign rtn_ctx = svr_rdctx_t'(msch_rd_i.ctx);
-  assign rtn_take     = msch_rd_valid_i &&
-                        (msch_rd_i.tag.src == SrcHostRd || msch_rd_i.tag.src == SrcMerge);
+  assign rtn_ctx = svr_rdctx_t'(rtn_q.ctx);
+  assign rtn_take = rtn_valid_q;
   assign rtn_two_beat = rtn_ctx.two_beat;
-  assign rtn_idx = asm_index(msch_rd_i.tag);
+  assign rtn_idx = asm_index(rtn_q.tag);
   assign rtn_held = held_q[rtn_idx];
-  assign rtn_error = msch_rd_i.resp != RespOkay;
+  assign rtn_error = rtn_q.resp != RespOkay;
 
   // The first beat of a two-beat line to arrive waits in the assembly entry
   assign rtn_park = rtn_take && rtn_two_beat && !rtn_held;
@@ -73,7 +95,7 @@ module svr_ldec_return
       .rd_data_o(asm_rd_data),
       .wr_en_i  (rtn_park),
       .wr_addr_i(rtn_idx),
-      .wr_data_i({rtn_error, msch_rd_i.data})
+      .wr_data_i({rtn_error, rtn_q.data})
   );
 
   svr_ram_1r1w #(
@@ -118,10 +140,10 @@ module svr_ldec_return
 
   always_ff @(posedge clk_i) begin
     if (rtn_done) begin
-      r1_tag_q   <= msch_rd_i.tag;
+      r1_tag_q   <= rtn_q.tag;
       r1_ctx_q   <= rtn_ctx;
       r1_error_q <= rtn_error;
-      r1_data_q  <= msch_rd_i.data;
+      r1_data_q  <= rtn_q.data;
     end
   end
 
@@ -193,12 +215,13 @@ module svr_ldec_return
   );
 
   assign dec_valid_o      = d2_valid_q;
+  assign dec_copy_o       = d2_tag_q.src == SrcCopyRd;
   assign dec_rd_o.merge   = d2_tag_q.src == SrcMerge;
   assign dec_rd_o.trk     = d2_tag_q.idx;
   assign dec_rd_o.resp    = (d2_beat_error_q || d2_decode_error_q) ? RespSlverr : RespOkay;
   assign dec_rd_o.data    = d2_line;
 
-  assign dec_log_o        = d2_valid_q && (d2_beat_error_q || d2_decode_error_q);
+  assign dec_log_o        = d2_valid_q && !dec_copy_o && (d2_beat_error_q || d2_decode_error_q);
   assign dec_err_o.code   = d2_beat_error_q ? ErrHostRd : ErrDecode;
   assign dec_err_o.part   = d2_info_q.part;
   assign dec_err_o.region = d2_info_q.region;
