@@ -110,6 +110,39 @@ module refmodel_dpi_tb;
     check("sb remap written", svr_sb_r(2004, 7, payload, 0, 1) == 0);
     check("sb remap final", svr_sb_final() == 0);
 
+    // Tiered glue: a two-chunk layout with one slot, read through the
+    // scoreboard after its preload, then the two-round walk
+    svr_sb_reset();
+    status = svr_sb_region(2, 1, SvrModeTiered, 64'h400, 64'h400, 32'h0, 32'h900);
+    svr_sb_tier_pool_set(32'h4000, 32'h40ff, 32'h8_0000, 32'h8_03ff, 32'h8000, 10, 13);
+    svr_dpi_tier_build_reset();
+    for (int i = 0; i < 64; i++) svr_dpi_tier_build_line(i, {8{64'(i + 1)}}, -1);
+    svr_dpi_tier_build_line(5, line, 1);
+    svr_dpi_tier_build_slot(0, 5);
+    svr_dpi_tier_build_chunk(0, 32'h8_0000);
+    svr_dpi_tier_build_chunk(1, 32'h8_0010);
+    check("tier build", svr_dpi_tier_build(2, 4, desc) == 0);
+    check("tier packed end", svr_dpi_tier_packed_end(desc) == 512);
+    check("tier class", svr_dpi_class({8{64'd3}}) == 1);
+    for (int i = 0; i < 16; i++) begin
+      svr_dpi_tier_storage(i, back);
+      svr_sb_preload(64'h1000_0000 + 64'(i % 8) * 64 + 64'(i / 8) * 64'h2000, back);
+    end
+    svr_sb_preload(64'h90_0000, desc);
+    status = svr_sb_ar(10, 1, 64'h40_0140, 0, 6, 1, 4);
+    check("tier slot line", svr_sb_r(12, 1, line, 0, 1) == 0);
+    status = svr_sb_ar(14, 1, 64'h40_0180, 0, 6, 1, 4);
+    check("tier packed line", svr_sb_r(16, 1, {8{64'd7}}, 0, 1) == 0);
+    check("tier walk descriptors", svr_sb_walk_begin() == 1);
+    svr_sb_walk_put(0, desc);
+    check("tier walk storage", svr_sb_walk_more() == 65);
+    for (int i = 1; i < 65; i++) begin
+      back = '0;
+      if (i <= 16) svr_dpi_tier_storage(i - 1, back);
+      svr_sb_walk_put(i, back);
+    end
+    check("tier walk clean", svr_sb_walk_end() == 0);
+
     if (errors != 0) $fatal(1, "TEST FAILED: refmodel_dpi: %0d mismatches", errors);
     $display("TEST PASSED: refmodel_dpi");
     $finish;

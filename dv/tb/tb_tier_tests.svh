@@ -2,26 +2,7 @@
 // tb_tier_tests.svh : top-level tests of tiered mode
 // ============================================================================
 
-  // ==========================================================================
-  // Tiered-mode register fields
-  // ==========================================================================
-  localparam int unsigned TierStackSizeReg = 32'h0C94;
-  localparam int unsigned TierPartRingBase = 32'h0034;
-  localparam int unsigned TierPartRingSize = 32'h0038;
-  localparam int unsigned TierCmdPoolSync  = 32'h0D30;
-  localparam int unsigned TierPoolSel      = 32'h0D40;
-  localparam int unsigned TierPoolCount    = 32'h0D44;
-  localparam int unsigned TierPoolLost     = 32'h0D48;
-  localparam int unsigned TierFreeChunk    = 32'h0001_0000;
-  localparam int unsigned TierStatusFree   = 32'h0000_0008;
-  localparam int unsigned TierStatusSync   = 32'h0000_0010;
-  localparam int unsigned TierIrqFreeDone  = 32'h0000_0020;
-  localparam int unsigned TierIrqSyncDone  = 32'h0000_0040;
-  localparam int unsigned TierErrStack     = 10;
-  localparam int unsigned TierErrRing      = 11;
-  localparam int unsigned TierErrCopy      = 12;
-  localparam int unsigned TierErrSpace     = 13;
-  localparam int unsigned TierNoSweep      = 32'h00ff_ffff;
+  localparam int unsigned TierNoSweep = 32'h00ff_ffff;
 
   // ==========================================================================
   // Address map of the tiered tests
@@ -103,8 +84,8 @@
   task automatic tier_part(int part, int unsigned frame_quota, int unsigned frame_rsv,
                            int unsigned chunk_quota, int unsigned chunk_rsv,
                            int unsigned high = TierNoSweep, int unsigned low = TierNoSweep);
-    csr_write(svr_part_addr(part, TierPartRingBase), RingFrame + 32'(part));
-    csr_write(svr_part_addr(part, TierPartRingSize), RingEntries);
+    csr_write(svr_part_addr(part, SVR_PART_RING_BASE), RingFrame + 32'(part));
+    csr_write(svr_part_addr(part, SVR_PART_RING_SIZE), RingEntries);
     csr_write(svr_part_addr(part, SVR_PART_FRAME_QUOTA), frame_quota);
     csr_write(svr_part_addr(part, SVR_PART_FRAME_RSV), frame_rsv);
     csr_write(svr_part_addr(part, SVR_PART_CHUNK_QUOTA), chunk_quota);
@@ -130,18 +111,18 @@
     int unsigned value;
     csr_write(SVR_CMD_FREE_BASE, base);
     csr_write(SVR_CMD_FREE_COUNT, count);
-    csr_write(SVR_CMD_FREE_GO, SVR_CMD_FREE_GO_GO_MASK | (chunk ? TierFreeChunk : 0)
+    csr_write(SVR_CMD_FREE_GO, SVR_CMD_FREE_GO_GO_MASK | (chunk ? SVR_CMD_FREE_GO_CHUNK_MASK : 0)
                                | 32'(list));
-    tier_wait_status(TierStatusFree, "free-range push");
+    tier_wait_status(SVR_STATUS_FREE_MASK, "free-range push");
     csr_read(SVR_IRQ_STATUS, value);
-    if ((value & TierIrqFreeDone) == 0) fail("FREE_DONE not set after a free-range push");
-    csr_write(SVR_IRQ_STATUS, TierIrqFreeDone);
+    if ((value & SVR_IRQ_FREE_DONE_MASK) == 0) fail("FREE_DONE not set after a free-range push");
+    csr_write(SVR_IRQ_STATUS, SVR_IRQ_FREE_DONE_MASK);
     svr_sb_tier_push(int'(chunk), longint'(count));
   endtask
 
   task automatic pool_sync();
-    csr_write(TierCmdPoolSync, 32'h1);
-    tier_wait_status(TierStatusSync, "pool sync");
+    csr_write(SVR_CMD_POOL_SYNC, SVR_CMD_POOL_SYNC_GO_MASK);
+    tier_wait_status(SVR_STATUS_SYNC_MASK, "pool sync");
   endtask
 
   // Pools, stacks and every partition with no quota; frames and chunks go
@@ -155,7 +136,7 @@
     csr_write(SVR_CHUNK_POOL_BASE, ChunkPoolBase);
     csr_write(SVR_CHUNK_POOL_LIMIT, ChunkPoolBase + chunks - 1);
     csr_write(SVR_STACK_BASE, StackFrame);
-    csr_write(TierStackSizeReg, StackShift);
+    csr_write(SVR_STACK_SIZE, StackShift);
     csr_write(SVR_TIER_SAMPLE, sample);
     csr_write(SVR_TIER_PROMOTE, promote);
     svr_sb_tier_pool_set(int'(FramePoolBase), int'(FramePoolBase + frames - 1),
@@ -203,9 +184,9 @@
   endtask
 
   task automatic stack_status(int stack, output int unsigned count, output int unsigned lost);
-    csr_write(TierPoolSel, stack);
-    csr_read(TierPoolCount, count);
-    csr_read(TierPoolLost, lost);
+    csr_write(SVR_POOL_SEL, stack);
+    csr_read(SVR_POOL_COUNT, count);
+    csr_read(SVR_POOL_LOST, lost);
   endtask
 
   function automatic bit [511:0] dram_desc(int index, longint unsigned page);
@@ -276,10 +257,16 @@
       stack_status(stack, stack_count, lost);
       svr_sb_tier_stack_set(stack, int'(stack_count), int'(lost));
     end
+    // use is held to the quota bounds the test kept, and the reservations
+    // are those the registers took
     for (int part = 0; part < NumPart; part++) begin
       cnt_frames(part, frames);
       cnt_chunks(part, chunks);
       svr_sb_tier_usage_set(part, int'(frames), int'(chunks));
+      csr_read(svr_part_addr(part, SVR_PART_FRAME_RSV), tier_frsv[part]);
+      csr_read(svr_part_addr(part, SVR_PART_CHUNK_RSV), tier_crsv[part]);
+      svr_sb_tier_quota_set(part, int'(tier_fq[part]), int'(tier_frsv[part]),
+                            int'(tier_cq[part]), int'(tier_crsv[part]));
     end
 
     count = svr_sb_walk_begin();
@@ -549,7 +536,7 @@
     void'(svr_sb_option(SvrSbOptTierSpace, 0));
     if (tier_b_slverr != slverr_before + 1) fail("write with no frame to take was not refused");
     csr_read(SVR_ERR_STATUS, err);
-    if ((err & (32'd1 << TierErrSpace)) == 0)
+    if ((err & (32'd1 << SVR_ERR_CODE_SPACE)) == 0)
       fail($sformatf("code 13 not in ERR_STATUS 0x%08h", err));
     read_line(1, host_addr(TierRgn, 3, 0));
     quiesce();
@@ -659,12 +646,7 @@
     void'(svr_sb_option(SvrSbOptTierSpace, 0));
     // lowered limits take effect at the next allocation, so use is held to
     // the highest quota the partition had
-    tier_fq[1] = 40;
-    tier_frsv[1] = 4;
-    tier_cq[1] = 400;
-    tier_crsv[2] = 60;
-    svr_sb_tier_quota_set(1, 40, 4, 400, 0);
-    svr_sb_tier_quota_set(2, 48, 0, 400, 60);
+    tier_fq[2] = 48;
     tier_final_walk();
   endtask
 
@@ -693,8 +675,6 @@
     clocks(4);
     csr_read(svr_part_addr(1, SVR_PART_FRAME_RSV), value);
     if (value != 30) fail($sformatf("reservation raise to 30 reads back %0d", value));
-    tier_frsv[1] = 30;
-    svr_sb_tier_quota_set(1, 36, 30, 64, 0);
 
     // 10 left for others: partition 2 gets 10 pages, the 11th is refused
     void'(svr_sb_option(SvrSbOptTierSpace, 1));
@@ -739,7 +719,7 @@
     free_push(SharedList, 1'b1, ChunkPoolBase, 256);
     pool_sync();
     csr_read(SVR_ERR_STATUS, err);
-    if ((err & (32'd1 << TierErrStack)) == 0)
+    if ((err & (32'd1 << SVR_ERR_CODE_STACK)) == 0)
       fail($sformatf("code 10 not in ERR_STATUS 0x%08h after a spill error", err));
     stack_status(SharedList, count, lost);
     if (lost == 0) fail("stack error lost no entries");
@@ -762,14 +742,18 @@
     int unsigned half_count[2];
     watchdog = 1000000;
     tier_init(64, 256, 1'b0);
-    tier_part(3, 32, 16, 128, 64);
     tier_region(TierRgn, TierPage, 32, TierDescFrame);
 
-    // 16 frames to partition 3's own list, 48 shared; chunks 64 own, 192 shared
+    // 16 frames to partition 3's own list, 48 shared; chunks 64 own, 192
+    // shared. The reservations are raised after the pushes, so no entry is
+    // owed and none moves between the lists.
     free_push(3, 1'b0, FramePoolBase, 16);
     free_push(SharedList, 1'b0, FramePoolBase + 16, 48);
     free_push(3, 1'b1, ChunkPoolBase, 64);
     free_push(SharedList, 1'b1, ChunkPoolBase + 64, 192);
+    tier_part(3, 32, 16, 128, 64);
+    check_reg(svr_part_addr(3, SVR_PART_FRAME_RSV), 16, "PART_FRAME_RSV of partition 3");
+    check_reg(svr_part_addr(3, SVR_PART_CHUNK_RSV), 64, "PART_CHUNK_RSV of partition 3");
     pool_sync();
     stack_status(3, count, lost);
     if (count != 16 || lost != 0) fail($sformatf("frame list 3: %0d free %0d lost", count, lost));
@@ -983,7 +967,7 @@
     tier_sweep(1, TierNoSweep, TierNoSweep);
     long_quiet();
     csr_read(SVR_ERR_STATUS, err);
-    if ((err & (32'd1 << TierErrCopy)) == 0)
+    if ((err & (32'd1 << SVR_ERR_CODE_COPY)) == 0)
       fail($sformatf("code 12 not in ERR_STATUS 0x%08h after a copy read error", err));
     flush_descriptors();
     if (svr_dpi_desc_get(dram_desc(TierRgn, 1), SvrDfPoison, 0) != 1)
@@ -1013,6 +997,7 @@
         clocks(4000);
         csr_write(svr_part_addr(2, SVR_PART_FRAME_QUOTA), 16);
         csr_write(svr_part_addr(1, SVR_PART_CHUNK_QUOTA), 300);
+        csr_write(svr_part_addr(2, SVR_PART_FRAME_RSV), 6);
         clocks(2000);
         region_commit(TierRgn, 1'b1, SvrModeTiered, TierPage, TierPage + 31, 0, TierDescFrame);
         clocks(2000);
@@ -1024,7 +1009,6 @@
       end
     join
     quiesce(600000);
-    svr_sb_tier_quota_set(2, 24, 0, 400, 0);
     // region 0 leaves the scoreboard: its lines now read as encodings
     region_commit(0, 1'b0, SvrModeBypass, BypassPage, BypassPage + 3, BypassFrame, 0);
     regions[0].used = 1'b0;
@@ -1267,7 +1251,7 @@
     watchdog = 4000000;
     tier_init(8, 128);
     tier_part(1, 4, 0, 64, 0);
-    csr_write(svr_part_addr(1, TierPartRingSize), 4);
+    csr_write(svr_part_addr(1, SVR_PART_RING_SIZE), 4);
     svr_sb_tier_ring_set(1, int'(RingFrame) + 1, 4);
     tier_region(TierRgn, TierPage, 8, TierDescFrame);
     for (int line = 0; line < PageLines; line++) cls[line] = 2;
