@@ -433,8 +433,8 @@
     for (int part = 1; part <= 3; part++) begin
       for (int page = 4 * part; page < 4 * part + 4; page++) begin
         for (int count = 0; count < 6; count++) begin
-          random_write(part, host_addr(TierRgn, page, int'(next(rng) % 64)), 0, 6, 1, KindMixed,
-                       20, rng);
+          longint unsigned addr = host_addr(TierRgn, page, int'(next(rng) % 64));
+          random_write(part, addr, 0, 6, 1, KindMixed, 20, rng);
         end
         read_page(TierRgn, page, part);
       end
@@ -591,8 +591,10 @@
 
     // classes change under rewrites: zeros, small integers, pointers, random
     for (int count = 0; count < 600; count++) begin
-      longint unsigned addr = host_addr(TierRgn, next(rng) % 4, int'(next(rng) % 64));
-      random_write(1, addr, 0, 6, 1, kind_e'(next(rng) % 5), 15, rng);
+      longint unsigned page = next(rng) % 4;
+      longint unsigned addr = host_addr(TierRgn, page, int'(next(rng) % 64));
+      kind_e           kind = kind_e'(next(rng) % 5);
+      random_write(1, addr, 0, 6, 1, kind, 15, rng);
       if (count % 3 == 0) read_line(1, addr);
     end
     quiesce(400000);
@@ -607,13 +609,14 @@
                               int partial_pct, int unsigned seed_value);
     longint unsigned state = seed_of(seed_value);
     for (int step = 0; step < count; step++) begin
-      longint unsigned addr = host_addr(index, 64'(first) + next(state) % 64'(pages),
-                                        int'(next(state) % 64));
+      longint unsigned page = 64'(first) + next(state) % 64'(pages);
+      longint unsigned addr = host_addr(index, page, int'(next(state) % 64));
+      kind_e           kind = kind_e'(next(state) % 6);
       case (next(state) % 6)
         0, 1: read_line(part, addr);
         2: read_burst(int'(next(state) % 256), addr & ~64'hff, 3, 6, 1, part);
         3: random_write(part, addr & ~64'hff, 3, 6, 1, KindMixed, partial_pct, state);
-        default: random_write(part, addr, 0, 6, 1, kind_e'(next(state) % 6), partial_pct, state);
+        default: random_write(part, addr, 0, 6, 1, kind, partial_pct, state);
       endcase
       if (next(state) % 16 == 0) clocks(int'(next(state) % 100));
     end
@@ -895,8 +898,10 @@
     for (int round = 0; round < 40; round++) begin
       for (int page = 0; page < 3; page++) begin
         read_line(1, host_addr(TierRgn, page, int'(next(rng) % 64)));
-        if (round % 4 == 0)
-          write_line(1, host_addr(TierRgn, page, int'(next(rng) % 64)), checked_line(2, rng));
+        if (round % 4 == 0) begin
+          longint unsigned addr = host_addr(TierRgn, page, int'(next(rng) % 64));
+          write_line(1, addr, checked_line(2, rng));
+        end
       end
       clocks(200);
     end
