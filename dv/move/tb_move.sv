@@ -993,7 +993,7 @@ module tb_move;
         if (e_busy[e] != '0 && (!cur_valid[e] || e_busy[e] != (NumRegion'(1) << Region))) begin
           fail("busy region vector");
         end
-        if (lk_valid[e] && e_busy[e] == '0) fail("page locked with no busy region");
+        if (lk_valid[e] && cur_valid[e] && e_busy[e] == '0) fail("page locked with no busy region");
       end
       if (done_valid) engine_done(0, done);
       if (u_rpk.u_copy.done_valid_o) engine_done(1, u_rpk.u_copy.done_o);

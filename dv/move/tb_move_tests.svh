@@ -491,6 +491,48 @@ task automatic t_rate();
   if (cycle - start > 260) fail($sformatf("promotion took %0d cycles", cycle - start));
 endtask
 
+// Lock refused, poison, and a commit refused by a full ring
+task automatic t_lock_refused();
+  svr_mvdone_t d;
+  // The other engine holds the page
+  raw_page_random(1700, 3, 200);
+  lk_valid[1] = 1'b1;
+  lk_page[1]  = 1700;
+  run_move(MoveDemote, 1700, 1'b0, d);
+  expect_status(d, MvBusy);
+  lk_valid[1] = 1'b0;
+  if (areq_cnt[0] != 0 || rd_count[0] != 0) fail("refused lock went on");
+
+  // Poisoned page
+  desc_mem[1700].poison = 1'b1;
+  run_move(MoveDemote, 1700, 1'b0, d);
+  expect_status(d, MvBusy);
+  desc_mem[1700].poison = 1'b0;
+
+  // Poisoned by a host write error during the move
+  cmp_page_random(1701, 4, 1);
+  rd_lat_min = 30;
+  rd_lat_max = 60;
+  fork
+    run_move(MovePromote, 1701, 1'b0, d);
+    begin
+      while (rd_count[0] < 20) tick();
+      desc_mem[1701].poison = 1'b1;
+    end
+  join
+  expect_status(d, MvAborted);
+  if (!desc_mem[1701].poison || desc_mem[1701].tier) fail("poisoned page changed");
+  if (dest_returns[0] != 1) fail("destination not returned");
+  if (err_q[0].size() != 0) fail("poison logged as a copy error");
+  desc_mem[1701].poison = 1'b0;
+
+  // Ring append refused twice: the commit is sent again
+  commit_busy = 2;
+  run_move(MovePromote, 1701, 1'b1, d);
+  expect_status(d, MvCommitted);
+  if (commit_busy != 0) fail("commit not retried");
+endtask
+
 task automatic run_test(string name);
   unique case (name)
     "move_demote_mixed":  t_demote_mixed();
@@ -509,6 +551,7 @@ task automatic run_test(string name);
     "move_rpk_slots":     t_rpk_slots();
     "move_random":        t_random();
     "move_rate":          t_rate();
+    "move_lock_refused":  t_lock_refused();
     default: fail("unknown test");
   endcase
 endtask

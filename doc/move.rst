@@ -1,0 +1,363 @@
+=============================
+Page-Copy Engine and Repack
+=============================
+
+1 Copy Engine
+=============
+
+1.1 Operation
+-------------
+
+``svr_copy`` moves one page at a time from its locked descriptor to a new
+layout. ``svr_tier`` instances it as engine 0 for promotions and demotions,
+and ``svr_rpk`` instances it as engine 1 for repacks. A command names the
+page, its owner partition, the kind of move and whether the page is locked
+with the hold bit set.
+
+A move runs through the following steps.
+
+1. The engine waits until the owner's background bucket allows a move
+   (``qos_eng_bg_ok_i``), pulses ``eng_qos_start_valid_o`` and sends
+   LopLock. A lock refused with EngBusy or EngPoison ends the command with
+   MvBusy.
+2. The destination is sized from the locked descriptor and requested from
+   ``svr_alloc``, one request per chunk or frame, without waiting for the
+   answers in between.
+3. Every line is read with LopCopyRd, recompressed by an instance of
+   ``svr_lcmp`` and written to the destination.
+4. Once every destination write has been answered OKAY, LopCommit carries
+   the staged descriptor. A commit refused with EngDirty starts a recopy of
+   exactly the returned lines, and the commit is sent again. EngBusy (the
+   owner's ring could not take the append) repeats the commit.
+5. After EngOk the engine pulses ``eng_hif_fence_req_o``, waits for
+   ``hif_eng_fence_done_i`` and for its write marker on ``ldec_eng_mark_*``,
+   in either order, then frees the old storage charged to the owner and
+   reports the command done.
+
+The done report comes after the deferred free has been accepted by
+``svr_alloc``, and the engine takes a new command only after its done
+report. A commit therefore never starts while a deferred free of the same
+engine is outstanding.
+
+1.2 Structure
+-------------
+
+The following table lists the modules of the engine.
+
+=================  ==========================================================
+Module             Job
+=================  ==========================================================
+``svr_copy``       command control, allocation, commit, fence and frees,
+                   staged descriptor, error report
+``svr_copy_size``  sizing classes, packed size, chunk count and usable slots,
+                   four pipeline stages
+``svr_copy_rd``    copy-read issue, eight-entry line buffer that restores
+                   issue order
+``svr_lcmp``       three-stage compressor, shared design with the host path
+``svr_copy_pack``  layout class and offset of each line, slot choice, stored
+                   form (``svr_ldec_form``), whole-beat assembly
+``svr_copy_wr``    four-entry beat queue with two pushes a cycle, scheduler
+                   lane, answered-write count and error flag
+=================  ==========================================================
+
+The datapath is a stream. Copy reads are issued one per cycle while a
+line-buffer entry is free. Lines leave the buffer in issue order into the
+compressor, so reads, compression and destination writes overlap.
+
+1.3 Ports
+---------
+
+The following table gives the ports of ``svr_copy``. The parameter ``Eng``
+selects the engine number, the write source (SrcTier or SrcRpk) and the
+number of writes the lane may hold (WrqTierNum or WrqRpkNum).
+
+==========================  ====  ================================  ==========================================
+Port                        Dir   Type                              Meaning
+==========================  ====  ================================  ==========================================
+``cmd_valid_i``             in    ``logic``                         command
+``cmd_ready_o``             out   ``logic``                         high when idle, low in reset
+``cmd_i``                   in    ``svr_mvcmd_t``
+``done_valid_o``            out   ``logic``                         valid only, one per command
+``done_o``                  out   ``svr_mvdone_t``                  status, kind moved, page
+``eng_mdc_valid_o``         out   ``logic``                         LopLock, LopCopyRd, LopCommit, LopAbort
+``eng_mdc_ready_i``         in    ``logic``
+``eng_mdc_op_o``            out   ``svr_eop_t``
+``eng_mdc_stage_o``         out   ``svr_desc_t``                    staged descriptor, stable during a commit
+``mdc_eng_rsp_valid_i``     in    ``logic``                         taken when ``eng`` matches, not LopAge
+``mdc_eng_rsp_i``           in    ``svr_ersp_t``
+``ldec_eng_rd_valid_i``     in    ``logic``                         copy-read data, taken when ``eng`` matches
+``ldec_eng_rd_i``           in    ``svr_crd_t``
+``ldec_eng_mark_valid_i``   in    ``logic``                         write marker
+``ldec_eng_mark_i``         in    ``logic [EngW-1:0]``
+``eng_alloc_req_valid_o``   out   ``logic``                         destination request
+``eng_alloc_req_ready_i``   in    ``logic``
+``eng_alloc_req_o``         out   ``svr_areq_t``
+``alloc_eng_rsp_valid_i``   in    ``logic``                         answers in request order
+``alloc_eng_rsp_i``         in    ``svr_arsp_t``
+``eng_alloc_free_valid_o``  out   ``logic``                         destination on abort, old storage after
+                                                                    the fence and the marker
+``eng_alloc_free_ready_i``  in    ``logic``
+``eng_alloc_free_o``        out   ``svr_free_t``
+``eng_hif_fence_req_o``     out   ``logic``                         pulse after a successful commit
+``hif_eng_fence_done_i``    in    ``logic``
+``qos_eng_bg_ok_i``         in    ``logic [NumPart-1:0]``
+``eng_qos_start_valid_o``   out   ``logic``                         pulse when a move starts
+``eng_qos_start_part_o``    out   ``logic [PartW-1:0]``
+``eng_msch_valid_o``        out   ``logic``                         destination beat write
+``eng_msch_ready_i``        in    ``logic``
+``eng_msch_req_o``          out   ``svr_dreq_t``
+``eng_msch_wdata_o``        out   ``svr_wdata_t``
+``msch_wr_valid_i``         in    ``logic``                         write answers, taken for the own source
+``msch_wr_i``               in    ``svr_dwr_t``
+``eng_err_valid_o``         out   ``logic``                         ErrCopy, once per move
+``eng_err_o``               out   ``svr_err_t``
+``eng_busy_region_o``       out   ``logic [NumRegion-1:0]``         region of the command, from accept to done
+``csr_eng_region_i``        in    ``svr_region_t [NumRegion-1:0]``  region table
+==========================  ====  ================================  ==========================================
+
+1.4 Destination Size
+--------------------
+
+Sizes below are in 8-byte words, so a class is a number of words. The
+sizing class of a line is its class in the locked descriptor, except that a
+repack counts a line held in an inflation slot as raw (8). With S the sum
+of the sizing classes, a compressed destination takes
+n = ⌈(S + 16) / 64⌉ chunks, computed as (S + 79) >> 6. Slot k lies at word
+64 n − 8 (k + 1) and is usable when S + 8 (k + 1) ≤ 64 n. The following
+table gives the destination of each kind of move.
+
+=========  ==================================  ========  ===================================
+Move       Destination                         ``grow``  Over seven chunks
+=========  ==================================  ========  ===================================
+Promotion  one frame                           1         not sized
+Demotion   n chunks, chunk k from half k mod 2 1         skipped, MvSkipped, nothing taken
+Repack     n chunks, chunk k from half k mod 2 0         one frame (``grow`` 0), a promotion
+=========  ==================================  ========  ===================================
+
+A locked page that no longer has the form its command expects is unlocked
+at once and reported MvSkipped: a demotion of a compressed page, and a
+promotion or repack of an uncompressed page or of a page with no storage.
+A region that is not enabled in tiered mode is skipped without a lock.
+
+All requests of a destination are issued back to back. When one is refused,
+no further request is issued, the answers still due are collected, the
+storage already granted is freed in one free, LopAbort is sent and the
+command ends with MvNoSpace.
+
+1.5 Copy and Packing
+--------------------
+
+Copy reads use slots 0 to 7 in turn, and the slot of a read is the entry of
+the line buffer that receives its data. Data may return in any slot order,
+and the head entry leaves only when it is full, so lines reach the
+compressor in issue order. The first pass reads lines 0 to 63 in order. A
+recopy reads the dirty lines in increasing order.
+
+The packer looks up the layout class L of each line and its word offset.
+On the first pass the offset is a running sum, and it is also written into a
+64-entry offset table for recopies. The stored form at L is made by
+``svr_ldec_form``, the module that builds in-place rewrites for host writes,
+so both paths produce the same bytes. A line with natural class c is placed
+as follows.
+
+=============================  ===================================================
+Case                           Writes
+=============================  ===================================================
+uncompressed destination       raw at frame + 64 i when c ≠ 0, class becomes c
+c ≤ L, first pass              stored form merged into the beat being built
+c ≤ L, recopy                  one or two beats with strobes on the line's bytes;
+                               a destination slot held by the line is released
+c > L                          raw line in the line's own destination slot, else
+                               in the lowest free usable slot, slot entry set;
+                               on the first pass the packed space holds the
+                               stored zero line
+c > L, no slot                 move aborted, MvAborted
+=============================  ===================================================
+
+On the first pass the packer collects the packed stream into whole beats.
+A beat is written when a line completes it, with strobes on every byte
+written so far. The last partial beat is written after line 63. The
+destination beat index is the word offset divided by eight, and beat b is
+at chunk b / 8, beat b mod 8 of that chunk.
+
+1.6 Destination Writes
+----------------------
+
+Beats wait in a four-entry queue, and the packer advances only when the
+queue can take two beats. The lane holds at most WrqTierNum (engine 0) or
+WrqRpkNum (engine 1) unanswered writes, which are the write entries
+``svr_msch`` keeps for the lane. A request carries tag index
+{epoch, beat}, where the epoch bit toggles with every command. Answers of
+an earlier aborted move are counted for the lane limit but cannot fail the
+current move.
+
+1.7 Aborts
+----------
+
+A copy-read error, a destination write answered with an error, a recopied
+line with no slot, or a commit refused with EngPoison aborts the move. The
+engine stops issuing copy reads, lets the reads in flight return and the
+lines already in the pipeline reach the write queue, and waits until the
+queue is empty, so every destination write has been accepted by
+``svr_msch``. It then frees the destination in one free and sends LopAbort,
+both at once. Answers of the destination writes are not awaited. A copy or
+write error is reported once per move with ErrCopy. Its address is the
+region-relative address of the failing line for a copy read, and of line 0
+of the page for a destination write. The engine has no operation to poison
+a page, so the page keeps whatever poison state ``svr_mdc`` gave it.
+
+The following table gives the done statuses.
+
+===========  ===============================================================
+Status       Meaning
+===========  ===============================================================
+MvCommitted  new layout committed, old storage freed
+MvPromoted   a repack committed as a promotion (``done_o.kind`` is
+             MovePromote)
+MvBusy       lock refused (other engine, poison)
+MvSkipped    demotion over seven chunks, page in an unexpected form, or
+             region not tiered; nothing taken
+MvNoSpace    destination allocation refused; storage returned, lock released
+MvAborted    recopy without a slot, copy or write error, poison; storage
+             returned, lock released
+===========  ===============================================================
+
+``done_o.kind`` is the kind of destination that was attempted, so a repack
+that turned into a promotion reports MovePromote also when it fails.
+
+1.8 Staged Descriptor
+---------------------
+
+The staged descriptor has the destination tier, the owner from the locked
+descriptor, the layout classes of the destination (for an uncompressed
+destination, the natural class of every copied line), the granted chunk
+pointers or frame, the destination slots (none for a frame), hotness 0 for
+a demotion and the locked hotness otherwise, and ring, poison and the
+reserved bit clear.
+
+1.9 Throughput
+--------------
+
+The following table gives the cycles of two moves in the unit testbench,
+with every ready high.
+
+==========================================  =======================  ======
+Move                                        Downstream latency       Cycles
+==========================================  =======================  ======
+demotion, 64 lines of class 2 (2 chunks)    copy read 20, write 2    242
+promotion, 64 lines of class 5 (64 beats)   copy read 4, write 8     255
+==========================================  =======================  ======
+
+A demotion is bound by eight copy reads in flight. A promotion writes one
+beat per line and is bound by three writes in flight on the lane.
+
+2 Repack Unit
+=============
+
+2.1 Operation
+-------------
+
+``svr_rpk`` holds one pending page per partition. A request on
+``mdc_rpk_req_*`` fills the slot of its partition when that slot is free.
+A request for a taken slot is dropped, which also drops duplicates, and a
+request for the page under repack is dropped too. The parked write that
+raised a dropped request asks again when it is retried.
+
+A round-robin arbiter picks, among partitions with a pending page and
+background tokens (``qos_rpk_bg_ok_i``), the next one after the last served,
+and issues a MoveRepack command to its engine when the engine is idle. The
+slot is freed at issue. The descriptor line of the command is
+``desc_base`` × 64 + page index of the request's region.
+
+2.2 Hold and Capacity
+---------------------
+
+After a repack ends with MvAborted or MvNoSpace, the unit keeps the page per
+partition, and the next command for that page locks with the hold bit.
+
+``rpk_mdc_capfail_o[p]`` is set when a repack of p into a compressed layout
+ends with MvNoSpace, or with MvAborted when no copy error was reported and
+no commit was refused for poison, that is, a recopied line found no slot. A
+repack that became a promotion and found no frame does not set it, because
+such writes wait for a frame under the sweep's rule. The bit is cleared by
+any successful commit of p seen on ``mdc_eng_rsp_*``: for engine 1 from the
+running command, for engine 0 from the partition of the descriptor in the
+response.
+
+2.3 Ports
+---------
+
+The following table gives the ports of ``svr_rpk`` that are not the copy
+engine's under another prefix (``rpk_mdc_*``, ``rpk_alloc_*``,
+``rpk_hif_fence_req_o``, ``rpk_qos_start_*``, ``rpk_msch_*``,
+``rpk_csr_err_*`` and ``rpk_csr_busy_o`` are the engine ports of 1.3).
+
+========================  ====  ===================================  =======================================
+Port                      Dir   Type                                 Meaning
+========================  ====  ===================================  =======================================
+``csr_rpk_region_i``      in    ``svr_region_t [NumRegion-1:0]``     region table
+``csr_rpk_part_i``        in    ``svr_part_pool_t [NumPart-1:0]``    not used
+``mdc_rpk_req_valid_i``   in    ``logic``                            valid only
+``mdc_rpk_req_i``         in    ``svr_pgref_t``                      page and owner
+``rpk_mdc_capfail_o``     out   ``logic [NumPart-1:0]``              level
+``qos_rpk_bg_ok_i``       in    ``logic [NumPart-1:0]``              also gates the round robin
+========================  ====  ===================================  =======================================
+
+3 Verification
+==============
+
+The unit testbench ``dv/move/tb_move.sv`` runs ``svr_copy`` as engine 0,
+driven by commands, and ``svr_rpk`` with its engine 1, driven by repack
+requests, against behavioural models: the engine-op side of ``svr_mdc``
+(descriptor store, one lock per engine with dirty vector, fail count and
+hold, copy reads returned with random latency in any order, host writes to
+locked pages), a quota-limited allocator, the scheduler lanes with random
+answer latency and error injection, the read fence and the write marker.
+At every destination write the testbench checks the address against the
+storage granted to the engine and every strobed byte against the stored
+form of the line from ``svr_dpi_stored_form``, laid out by its own sizing
+of the locked descriptor. At every commit it rebuilds the layout with the
+reference model's ``svr_dpi_tier_build``, compares the staged descriptor and
+each destination byte with it, and decodes every line from the written
+bytes. Storage conservation is checked at the end of each test. The
+following table lists the tests (make target ``test-<name>``).
+
+=======================  =======================================================
+Test                     Checks
+=======================  =======================================================
+``move_demote_mixed``    demotions of mixed-class pages, all-zero page, exactly
+                         seven chunks
+``move_promote``         promotions of compressed pages with slot lines, page
+                         with no storage skipped
+``move_repack_slots``    repacks of pages with one to four slot lines
+``move_repack_promote``  repack over seven chunks committed as a promotion
+``move_dirty_recopy``    host writes during moves, failed commits, recopy
+``move_hold``            two failed commits, then the held page commits
+``move_alloc_fail``      chunk, frame and mid-stream refusals, storage
+                         returned, retry with hold
+``move_recopy_noslot``   more overflowing lines than slots, abort, retry
+``move_copy_err``        copy-read error on both engines, ErrCopy entry
+``move_write_err``       destination write error, ErrCopy entry
+``move_fence``           free after both the slow fence and the slow marker
+``move_skip``            demotion over seven chunks skipped with no allocation
+``move_bucket``          no lock and no start without tokens, repack round
+                         robin skips a partition without tokens
+``move_rpk_slots``       duplicate and taken-slot drops, round-robin order,
+                         capacity flag set and cleared, hold on retry
+``move_random``          both engines, random pages, writes and latencies
+``move_rate``            cycle bounds of 1.9, three writes in flight
+``move_lock_refused``    lock refused, poison during a move, commit retried
+                         after EngBusy
+=======================  =======================================================
+
+4 Limitations
+=============
+
+* The capacity flag is cleared by a commit of engine 0 only when
+  ``svr_mdc`` returns the descriptor (old or new) in the commit response.
+* The engine cannot poison a page after a copy-read error. The page stays
+  as ``svr_mdc`` has it.
+* A command waits in the engine while the owner has no background tokens.
+  ``svr_rpk`` only issues commands for partitions that have tokens, and an
+  owner that issues a command without tokens holds its engine until they
+  come.
