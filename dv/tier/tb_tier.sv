@@ -58,6 +58,10 @@ module tb_tier;
   logic                                           err_valid;
   svr_err_t                                       err;
   logic           [NumRegion-1:0]                 busy;
+  logic                                           ldec_rd_valid;
+  svr_crd_t                                       ldec_rd;
+  logic                                           mark_valid;
+  logic           [     EngW-1:0]                 mark;
 
   svr_tier dut (
       .clk_i                  (clk),
@@ -81,10 +85,10 @@ module tb_tier;
       .tier_mdc_stage_o       (mdc_stage),
       .mdc_eng_rsp_valid_i    (rsp_valid),
       .mdc_eng_rsp_i          (rsp),
-      .ldec_eng_rd_valid_i    (1'b0),
-      .ldec_eng_rd_i          ('0),
-      .ldec_eng_mark_valid_i  (1'b0),
-      .ldec_eng_mark_i        ('0),
+      .ldec_eng_rd_valid_i    (ldec_rd_valid),
+      .ldec_eng_rd_i          (ldec_rd),
+      .ldec_eng_mark_valid_i  (mark_valid),
+      .ldec_eng_mark_i        (mark),
       .tier_alloc_req_valid_o (alloc_req_valid),
       .tier_alloc_req_ready_i (alloc_req_ready),
       .tier_alloc_req_o       (alloc_req),
@@ -115,6 +119,7 @@ module tb_tier;
   // Test control
   // ==========================================================================
   string test_name;
+  string shown_name;
   longint unsigned cycle = 0;
   longint unsigned watchdog = 400000;
   int unsigned seed = 1;
@@ -125,7 +130,7 @@ module tb_tier;
   end
 
   task automatic fail(input string msg);
-    $display("TEST FAILED: %s: %s (cycle %0d)", test_name, msg, cycle);
+    $display("TEST FAILED: %s: %s (cycle %0d)", shown_name, msg, cycle);
     $finish;
   endtask
 
@@ -246,7 +251,7 @@ module tb_tier;
   function automatic void free_frame(input int p);
     used[p]--;
     if (used[p] < 0) begin
-      $display("TEST FAILED: %s: frame use of partition %0d below zero", test_name, p);
+      $display("TEST FAILED: %s: frame use of partition %0d below zero", shown_name, p);
       $finish;
     end
     freed_q.push_back(p);
@@ -291,7 +296,7 @@ module tb_tier;
     ring_ref[pg.part].push_back(e);
     if (ring_ref[pg.part].size() > ring_max[pg.part]) ring_max[pg.part] = ring_ref[pg.part].size();
     if (ring_ref[pg.part].size() > size) begin
-      $display("TEST FAILED: %s: ring %0d over its size", test_name, pg.part);
+      $display("TEST FAILED: %s: ring %0d over its size", shown_name, pg.part);
       $finish;
     end
   endfunction
@@ -322,17 +327,17 @@ module tb_tier;
     while (ring_ref[p].size() != 0 && ring_ref[p][0].lost) void'(ring_ref[p].pop_front());
     if (ring_ref[p].size() == 0) begin
       $display("TEST FAILED: %s: look-up of ring %0d page %0d with the reference ring empty",
-               test_name, p, op.page);
+               shown_name, p, op.page);
       $finish;
     end
     e = ring_ref[p].pop_front();
     if (e.pg.region != op.region || e.pg.page != op.page) begin
       $display("TEST FAILED: %s: ring %0d popped region %0d page %0d, expected region %0d page %0d",
-               test_name, p, op.region, op.page, e.pg.region, e.pg.page);
+               shown_name, p, op.region, op.page, e.pg.region, e.pg.page);
       $finish;
     end
     if (op.desc_line != {desc_base(op.region), 6'd0} + MemLineW'(op.page)) begin
-      $display("TEST FAILED: %s: look-up descriptor line wrong", test_name);
+      $display("TEST FAILED: %s: look-up descriptor line wrong", shown_name);
       $finish;
     end
   endfunction
@@ -362,6 +367,26 @@ module tb_tier;
 
   rsp_item_t rsp_q[$];
   svr_eop_t ops_seen[$];
+
+  // Copy reads return the line from svr_ldec, and a good commit sends the
+  // write marker after it
+  typedef struct {
+    longint unsigned due;
+    svr_crd_t        r;
+  } crd_item_t;
+
+  crd_item_t crd_q[$];
+  longint unsigned mark_q[$];
+
+  function automatic logic [HostDataW-1:0] line_data(input svr_desc_t d, input int i);
+    logic [HostDataW-1:0] v;
+    unique case (d.cls[i])
+      4'd0: v = '0;
+      4'd1: v = {8{64'h0123_4567_89ab_cdef}};
+      default: for (int w = 0; w < HostDataW / 32; w++) v[32*w+:32] = $urandom;
+    endcase
+    return v;
+  endfunction
 
   function automatic svr_ersp_t handle_op(input svr_eop_t op, input svr_desc_t stage);
     svr_ersp_t r;
@@ -418,14 +443,22 @@ module tb_tier;
           desc_m[k] = d;
           locked_m[k] = 1'b0;
           r.status = EngOk;
+          mark_q.push_back(cycle + rnd(2, 10));
         end
       end
       LopAbort: begin
         locked_m[k] = 1'b0;
         r.status = EngOk;
       end
+      LopCopyRd: begin
+        crd_item_t c;
+        c.due = cycle + rnd(4, 30);
+        if (crd_q.size() != 0 && c.due <= crd_q[$].due) c.due = crd_q[$].due + 1;
+        c.r = '{eng: op.eng, slot: op.slot, resp: RespOkay, data: line_data(d, int'(op.line))};
+        crd_q.push_back(c);
+      end
       default: begin
-        $display("TEST FAILED: %s: unexpected engine op %0d", test_name, op.op);
+        $display("TEST FAILED: %s: unexpected engine op %0d", shown_name, op.op);
         $finish;
       end
     endcase
@@ -436,6 +469,10 @@ module tb_tier;
     mdc_ready = 1'b0;
     rsp_valid = 1'b0;
     rsp = '0;
+    ldec_rd_valid = 1'b0;
+    ldec_rd = '0;
+    mark_valid = 1'b0;
+    mark = '0;
     forever begin
       @(posedge clk);
       // sampled before the edge's updates
@@ -448,23 +485,37 @@ module tb_tier;
           if (mdc_op.force_age) forced_ages[mdc_op.part]++;
           if (!forced_seen[mdc_op.part] && cycle - need_seen[mdc_op.part] > 16) begin
             $display("TEST FAILED: %s: sweep of partition %0d ran below its watermark",
-                     test_name, mdc_op.part);
+                     shown_name, mdc_op.part);
             $finish;
           end
           if (!busy[mdc_op.region]) begin
-            $display("TEST FAILED: %s: region %0d not busy under a look-up", test_name,
+            $display("TEST FAILED: %s: region %0d not busy under a look-up", shown_name,
                      mdc_op.region);
             $finish;
           end
         end
         ops_seen.push_back(mdc_op);
         it.r = handle_op(mdc_op, mdc_stage);
-        last = rsp_q.size() != 0 ? rsp_q[$].due : 0;
-        it.due = cycle + rnd(1, 6);
-        if (it.due <= last) it.due = last + 1;
-        rsp_q.push_back(it);
+        if (mdc_op.op != LopCopyRd) begin
+          last = rsp_q.size() != 0 ? rsp_q[$].due : 0;
+          it.due = cycle + rnd(1, 6);
+          if (it.due <= last) it.due = last + 1;
+          rsp_q.push_back(it);
+        end
       end
       #1;
+      ldec_rd_valid = 1'b0;
+      if (crd_q.size() != 0 && crd_q[0].due <= cycle) begin
+        ldec_rd_valid = 1'b1;
+        ldec_rd = crd_q[0].r;
+        void'(crd_q.pop_front());
+      end
+      mark_valid = 1'b0;
+      if (mark_q.size() != 0 && mark_q[0] <= cycle) begin
+        mark_valid = 1'b1;
+        mark = EngW'(EngTier);
+        void'(mark_q.pop_front());
+      end
       rsp_valid = 1'b0;
       if (rsp_q.size() != 0 && rsp_q[0].due <= cycle) begin
         rsp_valid = 1'b1;
@@ -582,7 +633,7 @@ module tb_tier;
           if (msch_req.addr < {ring_base(p), 12'd0} ||
               msch_req.addr >= {ring_base(p), 12'd0} + 4 * longint'(csr_part[p].ring_size) ||
               msch_req.prio != PrioBg || msch_req.addr[5:0] != 0) begin
-            $display("TEST FAILED: %s: ring access outside ring %0d: %h", test_name, p,
+            $display("TEST FAILED: %s: ring access outside ring %0d: %h", shown_name, p,
                      msch_req.addr);
             $finish;
           end
@@ -604,18 +655,18 @@ module tb_tier;
         end else if (msch_req.tag.src == SrcTier && msch_req.write) begin
           tier_writes++;
         end else begin
-          $display("TEST FAILED: %s: lane request with source %0d", test_name, msch_req.tag.src);
+          $display("TEST FAILED: %s: lane request with source %0d", shown_name, msch_req.tag.src);
           $finish;
         end
         if (msch_req.write) begin
           logic [MemDataW-1:0] d;
-          d = mem.exists(line) ? mem[line] : {16{32'hdead_0000}};
+          d = mem.exists(line) ? mem[line] : {16{32'h81ff_ffff}};
           if (it.resp == RespOkay) begin
             for (int b = 0; b < MemStrbW; b++) if (msch_wdata.strb[b]) d[8*b+:8] = msch_wdata.data[8*b+:8];
             mem[line] = d;
           end
         end else begin
-          it.data = mem.exists(line) ? mem[line] : {16{32'hdead_0000}};
+          it.data = mem.exists(line) ? mem[line] : {16{32'h81ff_ffff}};
         end
         it.due = cycle + rnd(dram_lat_min, dram_lat_max);
         if (it.read) begin
@@ -649,6 +700,40 @@ module tb_tier;
   // ==========================================================================
   svr_mvcmd_t cmds_seen[$];
   svr_mvdone_t dones_seen[$];
+  int unsigned lapfails = 0;
+  logic [NumPart-1:0] lapfail_q = '0;
+
+  // Lap reference: lapfail of p may rise only after the forced look-ups since
+  // the force cover every entry the ring held at the force, with no frame
+  // freed to p meanwhile
+  bit lap_ref_active[NumPart];
+  int lap_ref_need[NumPart];
+  int lap_ref_base[NumPart];
+
+  always @(posedge clk) begin
+    lapfail_q <= lapfail;
+    for (int p = 0; p < NumPart; p++) begin
+      if (lapfail[p] && !lapfail_q[p]) begin
+        lapfails++;
+        if (!lap_ref_active[p]) begin
+          $display("TEST FAILED: %s: lapfail of %0d without a forced lap", shown_name, p);
+          $finish;
+        end
+        if (int'(forced_ages[p]) - lap_ref_base[p] + 2 < lap_ref_need[p]) begin
+          $display("TEST FAILED: %s: lapfail of %0d after %0d of %0d forced look-ups", shown_name,
+                   p, int'(forced_ages[p]) - lap_ref_base[p], lap_ref_need[p]);
+          $finish;
+        end
+        lap_ref_active[p] = 1'b0;
+      end
+      if (tier_freed[p]) lap_ref_active[p] = 1'b0;
+      if (force_pulse[p] && !lap_ref_active[p] && !lapfail[p]) begin
+        lap_ref_active[p] = 1'b1;
+        lap_ref_need[p] = ref_live(p);
+        lap_ref_base[p] = int'(forced_ages[p]);
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -764,9 +849,13 @@ module tb_tier;
       need_seen[p] = 0;
       need_ref[p] = 1'b0;
       forced_seen[p] = 1'b0;
+      lap_ref_active[p] = 1'b0;
     end
     if (!$value$plusargs("test=%s", test_name)) test_name = "tier_ring_basic";
     void'($value$plusargs("seed=%d", seed));
+    // the run with the engine of rtl/move reports under its own name
+    shown_name = $test$plusargs("engine") ? {"tier_engine_", test_name.substr(5, test_name.len() - 1)}
+                                          : test_name;
     void'($urandom(seed));
     rst_n = 1'b1;
     #2 rst_n = 1'b0;
@@ -774,7 +863,7 @@ module tb_tier;
     rst_n = 1'b1;
     step(2);
     run_test(test_name);
-    $display("TEST PASSED: %s", test_name);
+    $display("TEST PASSED: %s", shown_name);
     $finish;
   end
 

@@ -11,6 +11,17 @@
            app_q.size() == 0;
   endfunction
 
+  // Until the engine and the sweep have nothing in hand
+  task automatic wait_quiet(input int limit);
+    int n = 0;
+    step(10);
+    while (!tier_idle()) begin
+      step();
+      if (++n > limit) fail("tier did not become idle");
+    end
+    step(50);
+  endtask
+
   task automatic wait_idle_ring(input int p, input int limit);
     int n = 0;
     while (!(ref_live(p) == 0 && dut.u_ring.count_o[p] == '0 && tier_idle())) begin
@@ -284,8 +295,8 @@
       step();
       if (++n > 60000) fail("lap never failed");
     end
-    if (forced_ages[5] - a0 < 12) fail($sformatf("lapfail after %0d forced look-ups", forced_ages[5] - a0));
-    if (count_dones(5) - d0 < 12) fail("lapfail before the lap's demotions ended");
+    if (forced_ages[5] - a0 != 12) fail($sformatf("lapfail after %0d forced look-ups", forced_ages[5] - a0));
+    if (count_dones(5) - d0 != 12) fail("lapfail before the lap's demotions ended");
     foreach (dones_seen[i]) if (dones_seen[i].pg.part == 5 && dones_seen[i].status != MvSkipped)
       fail("demotion of an incompressible page not skipped");
     a0 = ages[5];
@@ -327,6 +338,25 @@
     frame_valid_tb[7] = 1'b0;
     step(200);
     if (lapfail[7]) fail("lapfail set while a frame was offered");
+
+    // partition 8: a frame freed to it in the middle of the lap ends the force
+    for (int i = 0; i < 12; i++) add_page(8, 3, 160 + i, 5, 2);
+    wait_apps();
+    step(20);
+    a0 = forced_ages[8];
+    pulse_force(8);
+    n = 0;
+    while (forced_ages[8] - a0 < 4) begin
+      step();
+      if (++n > 60000) fail("forced lap of partition 8 did not run");
+    end
+    freed_q.push_back(8);
+    while (freed_q.size() != 0) step();
+    wait_quiet(20000);
+    a0 = forced_ages[8];
+    step(3000);
+    if (forced_ages[8] != a0) fail("forced sweep went on after a freed frame");
+    if (lapfail[8] || lapfails != 1) fail("lapfail after a freed frame");
     drain();
   endtask
 
@@ -376,12 +406,12 @@
     // no frame: dropped, and the next attempt holds the page
     frames_left[6] = 0;
     pulse_promote(6, 1, 205);
-    step(500);
+    wait_quiet(20000);
     if (count_cmds(6, 205) != 1) fail("promotion without a frame retried or lost");
     if (dones_seen[$].status != MvNoSpace) fail("promotion without a frame not reported");
     frames_left[6] = 1;
     pulse_promote(6, 1, 205);
-    step(500);
+    wait_quiet(20000);
     if (count_cmds(6, 205) != 2 || !cmds_seen[$].hold) fail("retry after no space does not hold");
     if (dones_seen[$].status != MvCommitted) fail("retried promotion not committed");
     drain();
@@ -459,6 +489,22 @@
     mdc_ready_pct = 70;
     lane_ready_pct = 80;
     drain();
+    begin
+      int st[8] = '{default: 0};
+      int forced = 0;
+      int total = 0;
+      foreach (dones_seen[i]) st[dones_seen[i].status]++;
+      for (int p = 0; p < NumPart; p++) begin
+        forced += forced_ages[p];
+        total += ages[p];
+      end
+      $display("random: %0d look-ups (%0d forced), %0d lapfails, %0d fills, %0d spills",
+               total, forced, lapfails, ring_fills, ring_spills);
+      $display("random: moves committed %0d busy %0d skipped %0d nospace %0d aborted %0d",
+               st[MvCommitted], st[MvBusy], st[MvSkipped], st[MvNoSpace], st[MvAborted]);
+      if (lapfails == 0 || forced == 0 || st[MvCommitted] == 0 || st[MvSkipped] == 0)
+        fail("random run missed a case");
+    end
   endtask
 
   // ==========================================================================

@@ -19,3 +19,26 @@ $(TIER_BIN): $(TIER_SRC) dv/tier/tb_tier_tests.svh
 
 $(addprefix test-,$(TIER_TESTS)): test-%: $(TIER_BIN)
 	$(TIER_BIN) $(VL_RUN_ARGS) +test=$*
+
+# The same testbench with the copy engine of rtl/move in place of the
+# behavioural one, while that engine's file list is present
+ifneq ($(wildcard rtl/svr_move.f),)
+TIER_ENG_TESTS := tier_engine_sweep_watermark tier_engine_age_demote tier_engine_stale \
+                  tier_engine_zero_free tier_engine_force_lap tier_engine_promo_dup \
+                  tier_engine_random
+TIER_ENG_SRC   := $(shell cat rtl/svr_common.f rtl/svr_lcmp.f rtl/svr_ldec.f rtl/svr_move.f \
+                  rtl/svr_tier.f) $(shell cat rtl/svr_common_chk.f) $(shell cat rtl/svr_tier_chk.f) \
+                  $(filter rtl/move/%,$(shell cat rtl/svr_move_chk.f 2>/dev/null)) dv/tier/tb_tier.sv
+TIER_ENG_BIN   := $(BUILD)/tier/engine/tb_tier
+
+TESTS += $(TIER_ENG_TESTS)
+
+$(TIER_ENG_BIN): $(TIER_ENG_SRC) dv/tier/tb_tier_tests.svh
+	@mkdir -p $(BUILD)/tier/engine
+	@$(VERILATOR) $(VL_SIM_FLAGS) -Idv/tier --top-module tb_tier --Mdir $(BUILD)/tier/engine \
+	    -o tb_tier $(TIER_ENG_SRC) > $(BUILD)/tier/engine/build.log 2>&1 \
+	    || { tail -40 $(BUILD)/tier/engine/build.log; echo "TEST FAILED: tier_engine: build"; exit 1; }
+
+$(addprefix test-,$(TIER_ENG_TESTS)): test-tier_engine_%: $(TIER_ENG_BIN)
+	$(TIER_ENG_BIN) $(VL_RUN_ARGS) +test=tier_$* +engine
+endif

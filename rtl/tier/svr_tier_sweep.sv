@@ -64,9 +64,10 @@ module svr_tier_sweep
 
   assign need = above_q | force_q;
 
-  // A forced lap pops no further than its count, so that it can end
+  // A forced lap pops no further than its count, so that it can end, and
+  // nothing is popped in the cycle the lap takes its count
   for (genvar p = 0; p < NumPart; p++) begin : g_elig
-    assign lap_hold[p] = lap_active_q[p] && lap_left_q[p] == '0;
+    assign lap_hold[p] = lap_active_q[p] ? lap_left_q[p] == '0 : force_q[p];
     assign eligible[p] = need[p] && ring_pop_ready_i[p] && qos_tier_bg_ok_i[p] && !lap_hold[p];
   end
 
@@ -133,7 +134,7 @@ module svr_tier_sweep
     unique case (status_q)
       EngFreed, EngStale: act_done = 1'b1;
       EngDemote:          act_done = dem_q == DemIdle;
-      default:            act_done = !keep_valid_q;
+      default:            act_done = !keep_valid_q && dem_q != DemBack;
     endcase
   end
 
@@ -222,6 +223,7 @@ module svr_tier_sweep
     end
   end
 
+  // One of the two is offered at a time, and kept until the ring takes it
   assign ring_append_valid_o = keep_valid_q || dem_q == DemBack;
   assign ring_append_o       = keep_valid_q ? keep_q : dem_pg_q;
 
