@@ -891,7 +891,7 @@
 
     // slow writes keep the demotion's writes and frees pending; every
     // access then counts, so the demoted page turns hot at once
-    u_ddr.set_ready(30, 100, 100);
+    u_ddr.set_ready(50, 100, 100);
     tier_sweep(1, 0, 0);
     csr_write(SVR_TIER_SAMPLE, 0);
     csr_write(SVR_TIER_PROMOTE, 1);
@@ -1040,7 +1040,7 @@
     line0 = frame_addr(svr_dpi_desc_get(desc, SvrDfChunk, 0));
     tier_ar_seen[line0] = 0;
 
-    u_ddr.set_ready(25, 100, 100);
+    u_ddr.set_ready(50, 100, 100);
     tier_sweep(1, 0, 0);
     while (tier_ar_seen[line0] == 0) begin
       clocks(1);
@@ -1126,11 +1126,17 @@
     clocks(500);
     u_ddr.set_ready(100, 100, 100);
 
-    // the read sees the new data; partition 2 can only get the old frame
-    read_line(1, host_addr(TierRgn, 0, 0));
+    // once the frame is freed, partition 2 can only get that frame; the
+    // late write made the first commit fail and line 0 was read again
+    wait_frames(1, 0, 1'b1, 300000, "demotion under a late write");
     write_line(2, host_addr(TierRgn, 4, 0), checked_line(8, rng));
-    read_line(2, host_addr(TierRgn, 4, 1));
     quiesce(600000);
+    if (tier_ar_seen[frame] < 2)
+      fail($sformatf("line 0 copied %0d times, expected a recopy after the late write",
+                     tier_ar_seen[frame]));
+    read_line(1, host_addr(TierRgn, 0, 0));
+    read_line(2, host_addr(TierRgn, 4, 1));
+    quiesce();
     read_page(TierRgn, 0, 1);
     read_line(2, host_addr(TierRgn, 4, 0));
     tier_final_walk();
@@ -1206,7 +1212,7 @@
     tier_ar_seen[frame] = 0;
 
     // line 5's host write fails downstream after the demotion has begun
-    u_ddr.set_ready(40, 100, 100);
+    u_ddr.set_ready(50, 100, 100);
     u_ddr.set_latency(200);
     svr_sb_tier_may_poison(longint'(cycle), longint'(host_addr(TierRgn, 0, 5)), 0);
     u_ddr.inject_error(1'b1, longint'(frame + 5 * 64), 1);
