@@ -15,104 +15,104 @@ module tb_tier;
   logic rst_n;
   always #5 clk = ~clk;
 
-  svr_region_t    [NumRegion-1:0]                 csr_region;
-  svr_pool_cfg_t                                  csr_pool;
-  svr_part_pool_t [  NumPart-1:0]                 csr_part;
-  logic           [  NumPart-1:0][FrameCntW-1:0]  used_frames;
-  logic           [  NumPart-1:0]                 tier_freed;
-  logic           [  NumPart-1:0]                 frame_valid;
-  logic                                           append_valid;
-  svr_pgref_t                                     append;
-  logic           [  NumPart-1:0]                 append_ok;
-  logic                                           promote_valid;
-  svr_pgref_t                                     promote;
-  logic           [  NumPart-1:0]                 force_pulse;
-  logic           [  NumPart-1:0]                 lapfail;
-  logic                                           mdc_valid;
-  logic                                           mdc_ready;
-  svr_eop_t                                       mdc_op;
-  svr_desc_t                                      mdc_stage;
-  logic                                           rsp_valid;
-  svr_ersp_t                                      rsp;
-  logic                                           alloc_req_valid;
-  logic                                           alloc_req_ready;
-  svr_areq_t                                      alloc_req;
-  logic                                           alloc_rsp_valid;
-  svr_arsp_t                                      alloc_rsp;
-  logic                                           free_valid;
-  logic                                           free_ready;
-  svr_free_t                                      free;
-  logic                                           fence_req;
-  logic                                           fence_done;
-  logic           [  NumPart-1:0]                 bg_ok;
-  logic                                           qos_start_valid;
-  logic           [    PartW-1:0]                 qos_start_part;
-  logic                                           msch_valid;
-  logic                                           msch_ready;
-  svr_dreq_t                                      msch_req;
-  svr_wdata_t                                     msch_wdata;
-  logic                                           rd_valid;
-  svr_drd_t                                       rd;
-  logic                                           wr_valid;
-  svr_dwr_t                                       wr;
-  logic                                           err_valid;
-  svr_err_t                                       err;
-  logic           [NumRegion-1:0]                 busy;
-  logic                                           ldec_rd_valid;
-  svr_crd_t                                       ldec_rd;
-  logic                                           mark_valid;
-  logic           [     EngW-1:0]                 mark;
+  svr_region_t    [NumRegion-1:0]                csr_region;
+  svr_pool_cfg_t                                 csr_pool;
+  svr_part_pool_t [  NumPart-1:0]                csr_part;
+  logic           [  NumPart-1:0][FrameCntW-1:0] used_frames;
+  logic           [  NumPart-1:0]                tier_freed;
+  logic           [  NumPart-1:0]                frame_valid;
+  logic                                          append_valid;
+  svr_pgref_t                                    append;
+  logic           [  NumPart-1:0]                append_ok;
+  logic                                          promote_valid;
+  svr_pgref_t                                    promote;
+  logic           [  NumPart-1:0]                force_pulse;
+  logic           [  NumPart-1:0]                lapfail;
+  logic                                          mdc_valid;
+  logic                                          mdc_ready;
+  svr_eop_t                                      mdc_op;
+  svr_desc_t                                     mdc_stage;
+  logic                                          rsp_valid;
+  svr_ersp_t                                     rsp;
+  logic                                          alloc_req_valid;
+  logic                                          alloc_req_ready;
+  svr_areq_t                                     alloc_req;
+  logic                                          alloc_rsp_valid;
+  svr_arsp_t                                     alloc_rsp;
+  logic                                          free_valid;
+  logic                                          free_ready;
+  svr_free_t                                     free;
+  logic                                          fence_req;
+  logic                                          fence_done;
+  logic           [  NumPart-1:0]                bg_ok;
+  logic                                          qos_start_valid;
+  logic           [    PartW-1:0]                qos_start_part;
+  logic                                          msch_valid;
+  logic                                          msch_ready;
+  svr_dreq_t                                     msch_req;
+  svr_wdata_t                                    msch_wdata;
+  logic                                          rd_valid;
+  svr_drd_t                                      rd;
+  logic                                          wr_valid;
+  svr_dwr_t                                      wr;
+  logic                                          err_valid;
+  svr_err_t                                      err;
+  logic           [NumRegion-1:0]                busy;
+  logic                                          ldec_rd_valid;
+  svr_crd_t                                      ldec_rd;
+  logic                                          mark_valid;
+  logic           [     EngW-1:0]                mark;
 
   svr_tier dut (
-      .clk_i                  (clk),
-      .rst_ni                 (rst_n),
-      .csr_tier_region_i      (csr_region),
-      .csr_tier_pool_i        (csr_pool),
-      .csr_tier_part_i        (csr_part),
-      .alloc_used_frames_i    (used_frames),
-      .alloc_tier_freed_i     (tier_freed),
-      .alloc_mdc_frame_valid_i(frame_valid),
-      .mdc_tier_append_valid_i(append_valid),
-      .mdc_tier_append_i      (append),
-      .tier_mdc_append_ok_o   (append_ok),
+      .clk_i                   (clk),
+      .rst_ni                  (rst_n),
+      .csr_tier_region_i       (csr_region),
+      .csr_tier_pool_i         (csr_pool),
+      .csr_tier_part_i         (csr_part),
+      .alloc_used_frames_i     (used_frames),
+      .alloc_tier_freed_i      (tier_freed),
+      .alloc_mdc_frame_valid_i (frame_valid),
+      .mdc_tier_append_valid_i (append_valid),
+      .mdc_tier_append_i       (append),
+      .tier_mdc_append_ok_o    (append_ok),
       .mdc_tier_promote_valid_i(promote_valid),
-      .mdc_tier_promote_i     (promote),
-      .mdc_tier_force_i       (force_pulse),
-      .tier_mdc_lapfail_o     (lapfail),
-      .tier_mdc_valid_o       (mdc_valid),
-      .tier_mdc_ready_i       (mdc_ready),
-      .tier_mdc_op_o          (mdc_op),
-      .tier_mdc_stage_o       (mdc_stage),
-      .mdc_eng_rsp_valid_i    (rsp_valid),
-      .mdc_eng_rsp_i          (rsp),
-      .ldec_eng_rd_valid_i    (ldec_rd_valid),
-      .ldec_eng_rd_i          (ldec_rd),
-      .ldec_eng_mark_valid_i  (mark_valid),
-      .ldec_eng_mark_i        (mark),
-      .tier_alloc_req_valid_o (alloc_req_valid),
-      .tier_alloc_req_ready_i (alloc_req_ready),
-      .tier_alloc_req_o       (alloc_req),
-      .alloc_tier_rsp_valid_i (alloc_rsp_valid),
-      .alloc_tier_rsp_i       (alloc_rsp),
-      .tier_alloc_free_valid_o(free_valid),
-      .tier_alloc_free_ready_i(free_ready),
-      .tier_alloc_free_o      (free),
-      .tier_hif_fence_req_o   (fence_req),
-      .hif_tier_fence_done_i  (fence_done),
-      .qos_tier_bg_ok_i       (bg_ok),
-      .tier_qos_start_valid_o (qos_start_valid),
-      .tier_qos_start_part_o  (qos_start_part),
-      .tier_msch_valid_o      (msch_valid),
-      .tier_msch_ready_i      (msch_ready),
-      .tier_msch_req_o        (msch_req),
-      .tier_msch_wdata_o      (msch_wdata),
-      .msch_rd_valid_i        (rd_valid),
-      .msch_rd_i              (rd),
-      .msch_wr_valid_i        (wr_valid),
-      .msch_wr_i              (wr),
-      .tier_csr_err_valid_o   (err_valid),
-      .tier_csr_err_o         (err),
-      .tier_csr_busy_o        (busy)
+      .mdc_tier_promote_i      (promote),
+      .mdc_tier_force_i        (force_pulse),
+      .tier_mdc_lapfail_o      (lapfail),
+      .tier_mdc_valid_o        (mdc_valid),
+      .tier_mdc_ready_i        (mdc_ready),
+      .tier_mdc_op_o           (mdc_op),
+      .tier_mdc_stage_o        (mdc_stage),
+      .mdc_eng_rsp_valid_i     (rsp_valid),
+      .mdc_eng_rsp_i           (rsp),
+      .ldec_eng_rd_valid_i     (ldec_rd_valid),
+      .ldec_eng_rd_i           (ldec_rd),
+      .ldec_eng_mark_valid_i   (mark_valid),
+      .ldec_eng_mark_i         (mark),
+      .tier_alloc_req_valid_o  (alloc_req_valid),
+      .tier_alloc_req_ready_i  (alloc_req_ready),
+      .tier_alloc_req_o        (alloc_req),
+      .alloc_tier_rsp_valid_i  (alloc_rsp_valid),
+      .alloc_tier_rsp_i        (alloc_rsp),
+      .tier_alloc_free_valid_o (free_valid),
+      .tier_alloc_free_ready_i (free_ready),
+      .tier_alloc_free_o       (free),
+      .tier_hif_fence_req_o    (fence_req),
+      .hif_tier_fence_done_i   (fence_done),
+      .qos_tier_bg_ok_i        (bg_ok),
+      .tier_qos_start_valid_o  (qos_start_valid),
+      .tier_qos_start_part_o   (qos_start_part),
+      .tier_msch_valid_o       (msch_valid),
+      .tier_msch_ready_i       (msch_ready),
+      .tier_msch_req_o         (msch_req),
+      .tier_msch_wdata_o       (msch_wdata),
+      .msch_rd_valid_i         (rd_valid),
+      .msch_rd_i               (rd),
+      .msch_wr_valid_i         (wr_valid),
+      .msch_wr_i               (wr),
+      .tier_csr_err_valid_o    (err_valid),
+      .tier_csr_err_o          (err),
+      .tier_csr_busy_o         (busy)
   );
 
   // ==========================================================================
@@ -174,12 +174,12 @@ module tb_tier;
       csr_region[r].desc_base = desc_base(r);
     end
     for (int p = 0; p < NumPart; p++) begin
-      csr_part[p]            = '0;
+      csr_part[p]             = '0;
       csr_part[p].frame_quota = 24'd4096;
-      csr_part[p].ring_base  = ring_base(p);
-      csr_part[p].ring_size  = 24'd1024;
-      csr_part[p].frame_high = 24'hffffff;
-      csr_part[p].frame_low  = 24'd0;
+      csr_part[p].ring_base   = ring_base(p);
+      csr_part[p].ring_size   = 24'd1024;
+      csr_part[p].frame_high  = 24'hffffff;
+      csr_part[p].frame_low   = 24'd0;
     end
   end
 
@@ -287,10 +287,10 @@ module tb_tier;
   function automatic void ref_append(input svr_pgref_t pg);
     ref_ent_t e;
     int unsigned size;
-    size = int'(csr_part[pg.part].ring_size);
-    e.seq = app_seq[pg.part];
-    e.pos = int'(app_seq[pg.part] % longint'(size));
-    e.pg = pg;
+    size   = int'(csr_part[pg.part].ring_size);
+    e.seq  = app_seq[pg.part];
+    e.pos  = int'(app_seq[pg.part] % longint'(size));
+    e.pg   = pg;
     e.lost = 1'b0;
     app_seq[pg.part]++;
     ring_ref[pg.part].push_back(e);
@@ -484,8 +484,8 @@ module tb_tier;
           ages[mdc_op.part]++;
           if (mdc_op.force_age) forced_ages[mdc_op.part]++;
           if (!forced_seen[mdc_op.part] && cycle - need_seen[mdc_op.part] > 16) begin
-            $display("TEST FAILED: %s: sweep of partition %0d ran below its watermark",
-                     shown_name, mdc_op.part);
+            $display("TEST FAILED: %s: sweep of partition %0d ran below its watermark", shown_name,
+                     mdc_op.part);
             $finish;
           end
           if (!busy[mdc_op.region]) begin
@@ -497,7 +497,7 @@ module tb_tier;
         ops_seen.push_back(mdc_op);
         it.r = handle_op(mdc_op, mdc_stage);
         if (mdc_op.op != LopCopyRd) begin
-          last = rsp_q.size() != 0 ? rsp_q[$].due : 0;
+          last   = rsp_q.size() != 0 ? rsp_q[$].due : 0;
           it.due = cycle + rnd(1, 6);
           if (it.due <= last) it.due = last + 1;
           rsp_q.push_back(it);
@@ -580,11 +580,11 @@ module tb_tier;
   // DRAM on client lane 3
   // ==========================================================================
   typedef struct {
-    longint unsigned due;
-    logic            read;
-    svr_tag_t        tag;
-    logic [CtxW-1:0] ctx;
-    svr_resp_e       resp;
+    longint unsigned     due;
+    logic                read;
+    svr_tag_t            tag;
+    logic [CtxW-1:0]     ctx;
+    svr_resp_e           resp;
     logic [MemDataW-1:0] data;
   } dram_item_t;
 
@@ -601,13 +601,13 @@ module tb_tier;
   int fail_spill_at = -1;
 
   typedef struct {
-    logic     spill;
-    int       part;
+    logic                spill;
+    int                  part;
     logic [MemAddrW-1:0] addr;
   } ring_err_t;
 
   ring_err_t ring_errs[$];
-  svr_err_t errs_seen[$];
+  svr_err_t  errs_seen[$];
 
   initial begin
     msch_ready = 1'b0;
@@ -630,9 +630,12 @@ module tb_tier;
         it.data = '0;
         p = int'(msch_req.part);
         if (msch_req.tag.src == SrcRing) begin
-          if (msch_req.addr < {ring_base(p), 12'd0} ||
-              msch_req.addr >= {ring_base(p), 12'd0} + 4 * longint'(csr_part[p].ring_size) ||
-              msch_req.prio != PrioBg || msch_req.addr[5:0] != 0) begin
+          if (msch_req.addr < {ring_base(
+                  p
+              ), 12'd0} || msch_req.addr >= {ring_base(
+                  p
+              ), 12'd0} + 4 * longint'(csr_part[p].ring_size) || msch_req.prio != PrioBg ||
+                  msch_req.addr[5:0] != 0) begin
             $display("TEST FAILED: %s: ring access outside ring %0d: %h", shown_name, p,
                      msch_req.addr);
             $finish;
@@ -662,7 +665,8 @@ module tb_tier;
           logic [MemDataW-1:0] d;
           d = mem.exists(line) ? mem[line] : {16{32'h81ff_ffff}};
           if (it.resp == RespOkay) begin
-            for (int b = 0; b < MemStrbW; b++) if (msch_wdata.strb[b]) d[8*b+:8] = msch_wdata.data[8*b+:8];
+            for (int b = 0; b < MemStrbW; b++)
+            if (msch_wdata.strb[b]) d[8*b+:8] = msch_wdata.data[8*b+:8];
             mem[line] = d;
           end
         end else begin
@@ -682,8 +686,12 @@ module tb_tier;
       wr_valid = 1'b0;
       if (dram_rd_q.size() != 0 && dram_rd_q[0].due <= cycle) begin
         rd_valid = 1'b1;
-        rd = '{tag: dram_rd_q[0].tag, ctx: dram_rd_q[0].ctx, resp: dram_rd_q[0].resp,
-               data: dram_rd_q[0].data};
+        rd = '{
+            tag: dram_rd_q[0].tag,
+            ctx: dram_rd_q[0].ctx,
+            resp: dram_rd_q[0].resp,
+            data: dram_rd_q[0].data
+        };
         void'(dram_rd_q.pop_front());
       end
       if (dram_wr_q.size() != 0 && dram_wr_q[0].due <= cycle) begin
@@ -729,8 +737,8 @@ module tb_tier;
       if (tier_freed[p]) lap_ref_active[p] = 1'b0;
       if (force_pulse[p] && !lap_ref_active[p] && !lapfail[p]) begin
         lap_ref_active[p] = 1'b1;
-        lap_ref_need[p] = ref_live(p);
-        lap_ref_base[p] = int'(forced_ages[p]);
+        lap_ref_need[p]   = ref_live(p);
+        lap_ref_base[p]   = int'(forced_ages[p]);
       end
     end
   end
@@ -810,15 +818,16 @@ module tb_tier;
     n = 0;
     forever begin
       bit empty = 1'b1;
-      for (int p = 0; p < NumPart; p++) if (ref_live(p) != 0 || dut.u_ring.count_o[p] != '0) empty = 1'b0;
+      for (int p = 0; p < NumPart; p++)
+      if (ref_live(p) != 0 || dut.u_ring.count_o[p] != '0) empty = 1'b0;
       if (empty && app_q.size() == 0 && dut.u_sweep.state_q == SweepIdle && !dut.run_valid_q &&
           !dut.cmd_valid_q)
         break;
       step();
       if (++n > 100000) begin
         for (int p = 0; p < NumPart; p++)
-          if (ref_live(p) != 0 || dut.u_ring.count_o[p] != '0)
-            $display("ring %0d: reference %0d, design %0d", p, ref_live(p), dut.u_ring.count_o[p]);
+        if (ref_live(p) != 0 || dut.u_ring.count_o[p] != '0)
+          $display("ring %0d: reference %0d, design %0d", p, ref_live(p), dut.u_ring.count_o[p]);
         fail("rings did not drain");
       end
     end
@@ -854,8 +863,9 @@ module tb_tier;
     if (!$value$plusargs("test=%s", test_name)) test_name = "tier_ring_basic";
     void'($value$plusargs("seed=%d", seed));
     // the run with the engine of rtl/move reports under its own name
-    shown_name = $test$plusargs("engine") ? {"tier_engine_", test_name.substr(5, test_name.len() - 1)}
-                                          : test_name;
+    shown_name = $test$plusargs("engine") ?
+        {"tier_engine_", test_name.substr(5, test_name.len() - 1)} : test_name;
+    void'($value$plusargs("name=%s", shown_name));
     void'($urandom(seed));
     rst_n = 1'b1;
     #2 rst_n = 1'b0;

@@ -11,46 +11,46 @@ module svr_copy
 #(
     parameter int unsigned Eng = EngTier
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           cmd_valid_i,
-    output logic                           cmd_ready_o,
-    input  svr_mvcmd_t                     cmd_i,
-    output logic                           done_valid_o,
-    output svr_mvdone_t                    done_o,
-    output logic                           eng_mdc_valid_o,
-    input  logic                           eng_mdc_ready_i,
-    output svr_eop_t                       eng_mdc_op_o,
-    output svr_desc_t                      eng_mdc_stage_o,
-    input  logic                           mdc_eng_rsp_valid_i,
-    input  svr_ersp_t                      mdc_eng_rsp_i,
-    input  logic                           ldec_eng_rd_valid_i,
-    input  svr_crd_t                       ldec_eng_rd_i,
-    input  logic                           ldec_eng_mark_valid_i,
-    input  logic           [     EngW-1:0] ldec_eng_mark_i,
-    output logic                           eng_alloc_req_valid_o,
-    input  logic                           eng_alloc_req_ready_i,
-    output svr_areq_t                      eng_alloc_req_o,
-    input  logic                           alloc_eng_rsp_valid_i,
-    input  svr_arsp_t                      alloc_eng_rsp_i,
-    output logic                           eng_alloc_free_valid_o,
-    input  logic                           eng_alloc_free_ready_i,
-    output svr_free_t                      eng_alloc_free_o,
-    output logic                           eng_hif_fence_req_o,
-    input  logic                           hif_eng_fence_done_i,
-    input  logic           [  NumPart-1:0] qos_eng_bg_ok_i,
-    output logic                           eng_qos_start_valid_o,
-    output logic           [    PartW-1:0] eng_qos_start_part_o,
-    output logic                           eng_msch_valid_o,
-    input  logic                           eng_msch_ready_i,
-    output svr_dreq_t                      eng_msch_req_o,
-    output svr_wdata_t                     eng_msch_wdata_o,
-    input  logic                           msch_wr_valid_i,
-    input  svr_dwr_t                       msch_wr_i,
-    output logic                           eng_err_valid_o,
-    output svr_err_t                       eng_err_o,
-    output logic           [NumRegion-1:0] eng_busy_region_o,
-    input  svr_region_t    [NumRegion-1:0] csr_eng_region_i
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        cmd_valid_i,
+    output logic                        cmd_ready_o,
+    input  svr_mvcmd_t                  cmd_i,
+    output logic                        done_valid_o,
+    output svr_mvdone_t                 done_o,
+    output logic                        eng_mdc_valid_o,
+    input  logic                        eng_mdc_ready_i,
+    output svr_eop_t                    eng_mdc_op_o,
+    output svr_desc_t                   eng_mdc_stage_o,
+    input  logic                        mdc_eng_rsp_valid_i,
+    input  svr_ersp_t                   mdc_eng_rsp_i,
+    input  logic                        ldec_eng_rd_valid_i,
+    input  svr_crd_t                    ldec_eng_rd_i,
+    input  logic                        ldec_eng_mark_valid_i,
+    input  logic        [     EngW-1:0] ldec_eng_mark_i,
+    output logic                        eng_alloc_req_valid_o,
+    input  logic                        eng_alloc_req_ready_i,
+    output svr_areq_t                   eng_alloc_req_o,
+    input  logic                        alloc_eng_rsp_valid_i,
+    input  svr_arsp_t                   alloc_eng_rsp_i,
+    output logic                        eng_alloc_free_valid_o,
+    input  logic                        eng_alloc_free_ready_i,
+    output svr_free_t                   eng_alloc_free_o,
+    output logic                        eng_hif_fence_req_o,
+    input  logic                        hif_eng_fence_done_i,
+    input  logic        [  NumPart-1:0] qos_eng_bg_ok_i,
+    output logic                        eng_qos_start_valid_o,
+    output logic        [    PartW-1:0] eng_qos_start_part_o,
+    output logic                        eng_msch_valid_o,
+    input  logic                        eng_msch_ready_i,
+    output svr_dreq_t                   eng_msch_req_o,
+    output svr_wdata_t                  eng_msch_wdata_o,
+    input  logic                        msch_wr_valid_i,
+    input  svr_dwr_t                    msch_wr_i,
+    output logic                        eng_err_valid_o,
+    output svr_err_t                    eng_err_o,
+    output logic        [NumRegion-1:0] eng_busy_region_o,
+    input  svr_region_t [NumRegion-1:0] csr_eng_region_i
 );
 
   svr_mvcmd_t cmd;
@@ -97,7 +97,8 @@ module svr_copy
     eng_mdc_valid_o        = 1'b1;
     do @(posedge clk_i); while (!eng_mdc_ready_i);
     #1 eng_mdc_valid_o = 1'b0;
-    do @(posedge clk_i);
+    do
+      @(posedge clk_i);
     while (!(mdc_eng_rsp_valid_i && mdc_eng_rsp_i.eng == EngW'(Eng) && mdc_eng_rsp_i.op != LopAge));
     rsp = mdc_eng_rsp_i;
     #1;
@@ -185,18 +186,19 @@ module svr_copy
     end
 
     // one destination beat
-    eng_msch_req_o          = '0;
-    eng_msch_req_o.write    = 1'b1;
-    eng_msch_req_o.addr     = {dest.ptr[0], 9'd0};
-    eng_msch_req_o.tag.src  = (Eng == EngTier) ? SrcTier : SrcRpk;
-    eng_msch_req_o.prio     = PrioBg;
-    eng_msch_req_o.part     = cmd.pg.part;
-    eng_msch_wdata_o.strb   = '1;
-    eng_msch_wdata_o.data   = {16{moves}};
-    eng_msch_valid_o        = 1'b1;
+    eng_msch_req_o         = '0;
+    eng_msch_req_o.write   = 1'b1;
+    eng_msch_req_o.addr    = {dest.ptr[0], 9'd0};
+    eng_msch_req_o.tag.src = (Eng == EngTier) ? SrcTier : SrcRpk;
+    eng_msch_req_o.prio    = PrioBg;
+    eng_msch_req_o.part    = cmd.pg.part;
+    eng_msch_wdata_o.strb  = '1;
+    eng_msch_wdata_o.data  = {16{moves}};
+    eng_msch_valid_o       = 1'b1;
     do @(posedge clk_i); while (!eng_msch_ready_i);
     #1 eng_msch_valid_o = 1'b0;
-    do @(posedge clk_i);
+    do
+      @(posedge clk_i);
     while (!(msch_wr_valid_i && msch_wr_i.tag.src == ((Eng == EngTier) ? SrcTier : SrcRpk)));
     if (msch_wr_i.resp != RespOkay) begin
       #1;
@@ -260,7 +262,7 @@ module svr_copy
     end else if (!busy) begin
       cmd_ready_o <= 1'b1;
       if (cmd_valid_i && cmd_ready_o) begin
-        cmd = cmd_i;
+        cmd  = cmd_i;
         busy = 1'b1;
         cmd_ready_o <= 1'b0;
         fork

@@ -2,527 +2,551 @@
 // tb_tier_tests.svh : svr_tier directed and random tests
 // ============================================================================
 
-  // ==========================================================================
-  // Helpers
-  // ==========================================================================
-  function automatic bit tier_idle();
-    return dut.u_sweep.state_q == SweepIdle && dut.u_sweep.dem_q == DemIdle &&
+// ==========================================================================
+// Helpers
+// ==========================================================================
+function automatic bit tier_idle();
+  return dut.u_sweep.state_q == SweepIdle && dut.u_sweep.dem_q == DemIdle &&
            !dut.u_sweep.keep_valid_q && !dut.cmd_valid_q && !dut.run_valid_q &&
            app_q.size() == 0;
-  endfunction
+endfunction
 
-  // Until the engine and the sweep have nothing in hand
-  task automatic wait_quiet(input int limit);
-    int n = 0;
-    step(10);
-    while (!tier_idle()) begin
-      step();
-      if (++n > limit) fail("tier did not become idle");
-    end
-    step(50);
-  endtask
+// Until the engine and the sweep have nothing in hand
+task automatic wait_quiet(input int limit);
+  int n = 0;
+  step(10);
+  while (!tier_idle()) begin
+    step();
+    if (++n > limit) fail("tier did not become idle");
+  end
+  step(50);
+endtask
 
-  task automatic wait_idle_ring(input int p, input int limit);
-    int n = 0;
-    while (!(ref_live(p) == 0 && dut.u_ring.count_o[p] == '0 && tier_idle())) begin
-      step();
-      if (++n > limit) fail($sformatf("ring %0d did not empty (reference %0d, design %0d)", p,
-                                      ref_live(p), dut.u_ring.count_o[p]));
-    end
-  endtask
+task automatic wait_idle_ring(input int p, input int limit);
+  int n = 0;
+  while (!(ref_live(
+      p
+  ) == 0 && dut.u_ring.count_o[p] == '0 && tier_idle())) begin
+    step();
+    if (++n > limit)
+      fail($sformatf(
+           "ring %0d did not empty (reference %0d, design %0d)",
+           p,
+           ref_live(
+               p
+           ),
+           dut.u_ring.count_o[p]
+           ));
+  end
+endtask
 
-  function automatic int count_ages(input int r, input int pg);
-    int n = 0;
-    foreach (ops_seen[i]) if (ops_seen[i].op == LopAge && ops_seen[i].region == r &&
-                              ops_seen[i].page == pg) n++;
-    return n;
-  endfunction
+function automatic int count_ages(input int r, input int pg);
+  int n = 0;
+  foreach (ops_seen[i])
+  if (ops_seen[i].op == LopAge && ops_seen[i].region == r && ops_seen[i].page == pg) n++;
+  return n;
+endfunction
 
-  function automatic int count_dones(input int p);
-    int n = 0;
-    foreach (dones_seen[i]) if (dones_seen[i].pg.part == p) n++;
-    return n;
-  endfunction
+function automatic int count_dones(input int p);
+  int n = 0;
+  foreach (dones_seen[i]) if (dones_seen[i].pg.part == p) n++;
+  return n;
+endfunction
 
-  function automatic int count_cmds(input int p, input int pg);
-    int n = 0;
-    foreach (cmds_seen[i]) if (cmds_seen[i].pg.part == p && (pg < 0 || cmds_seen[i].pg.page == pg)) n++;
-    return n;
-  endfunction
+function automatic int count_cmds(input int p, input int pg);
+  int n = 0;
+  foreach (cmds_seen[i])
+  if (cmds_seen[i].pg.part == p && (pg < 0 || cmds_seen[i].pg.page == pg)) n++;
+  return n;
+endfunction
 
-  // ==========================================================================
-  // Appends and pops across fill and spill, no sweep until all are in
-  // ==========================================================================
-  task automatic t_ring_basic();
-    age_mode = AgeStale;
-    for (int i = 0; i < 100; i++)
-      for (int p = 0; p < 4; p++)
-        app_q.push_back('{part: PartW'(p), region: RegionW'(p), page: PageIdxW'(i * 4 + p)});
-    wait_apps();
-    step(400);
+// ==========================================================================
+// Appends and pops across fill and spill, no sweep until all are in
+// ==========================================================================
+task automatic t_ring_basic();
+  age_mode = AgeStale;
+  for (int i = 0; i < 100; i++)
     for (int p = 0; p < 4; p++)
-      if (dut.u_ring.count_o[p] != 100) fail($sformatf("ring %0d holds %0d", p, dut.u_ring.count_o[p]));
-    if (ring_spills < 4 * 4) fail($sformatf("only %0d spills", ring_spills));
-    for (int p = 0; p < 4; p++) begin
-      set_marks(p, 0, 0);
-      used[p] = 1;
-    end
-    for (int p = 0; p < 4; p++) wait_idle_ring(p, 60000);
-    for (int p = 0; p < 4; p++) if (ages[p] != 100) fail($sformatf("ring %0d: %0d look-ups", p, ages[p]));
-    drain();
-  endtask
+      app_q.push_back('{part: PartW'(p), region: RegionW'(p), page: PageIdxW'(i * 4 + p)});
+  wait_apps();
+  step(400);
+  for (int p = 0; p < 4; p++)
+    if (dut.u_ring.count_o[p] != 100)
+      fail($sformatf("ring %0d holds %0d", p, dut.u_ring.count_o[p]));
+  if (ring_spills < 4 * 4) fail($sformatf("only %0d spills", ring_spills));
+  for (int p = 0; p < 4; p++) begin
+    set_marks(p, 0, 0);
+    used[p] = 1;
+  end
+  for (int p = 0; p < 4; p++) wait_idle_ring(p, 60000);
+  for (int p = 0; p < 4; p++)
+    if (ages[p] != 100) fail($sformatf("ring %0d: %0d look-ups", p, ages[p]));
+  drain();
+endtask
 
-  // A small ring stays on chip: no DRAM access at all
-  task automatic t_ring_onchip();
-    age_mode = AgeKeep;
-    set_ring(9, 24);
-    for (int i = 0; i < 20; i++) app_q.push_back('{part: 4'd9, region: 2'd1, page: PageIdxW'(i)});
-    wait_apps();
-    set_marks(9, 0, 0);
-    used[9] = 1;
-    while (ages[9] < 400) step();
-    if (ring_fills != 0 || ring_spills != 0)
-      fail($sformatf("on-chip ring used DRAM: %0d fills, %0d spills", ring_fills, ring_spills));
-    drain();
-  endtask
+// A small ring stays on chip: no DRAM access at all
+task automatic t_ring_onchip();
+  age_mode = AgeKeep;
+  set_ring(9, 24);
+  for (int i = 0; i < 20; i++) app_q.push_back('{part: 4'd9, region: 2'd1, page: PageIdxW'(i)});
+  wait_apps();
+  set_marks(9, 0, 0);
+  used[9] = 1;
+  while (ages[9] < 400) step();
+  if (ring_fills != 0 || ring_spills != 0)
+    fail($sformatf("on-chip ring used DRAM: %0d fills, %0d spills", ring_fills, ring_spills));
+  drain();
+endtask
 
-  // ==========================================================================
-  // Laps of recirculating entries over rings that wrap at odd sizes
-  // ==========================================================================
-  task automatic t_ring_wrap();
-    int sizes[4] = '{77, 50, 16, 33};
-    int fill[4] = '{60, 45, 10, 30};
-    int next_page = 1000;
-    int total;
-    age_mode = AgeKeep;
-    dram_lat_max = 80;
-    lane_ready_pct = 60;
-    for (int k = 0; k < 4; k++) begin
-      set_ring(k + 1, sizes[k]);
-      for (int i = 0; i < fill[k]; i++)
-        app_q.push_back('{part: PartW'(k + 1), region: RegionW'(i % 4), page: PageIdxW'(next_page++)});
-    end
-    for (int k = 0; k < 4; k++) begin
-      set_marks(k + 1, 0, 0);
-      used[k + 1] = 1;
-    end
+// ==========================================================================
+// Laps of recirculating entries over rings that wrap at odd sizes
+// ==========================================================================
+task automatic t_ring_wrap();
+  int sizes[4] = '{77, 50, 16, 33};
+  int fill[4] = '{60, 45, 10, 30};
+  int next_page = 1000;
+  int total;
+  age_mode = AgeKeep;
+  dram_lat_max = 80;
+  lane_ready_pct = 60;
+  for (int k = 0; k < 4; k++) begin
+    set_ring(k + 1, sizes[k]);
+    for (int i = 0; i < fill[k]; i++)
+    app_q.push_back('{part: PartW'(k + 1), region: RegionW'(i % 4), page: PageIdxW'(next_page++)
+                    });
+  end
+  for (int k = 0; k < 4; k++) begin
+    set_marks(k + 1, 0, 0);
+    used[k+1] = 1;
+  end
+  total = 0;
+  while (total < 2500) begin
+    step();
     total = 0;
-    while (total < 2500) begin
+    for (int k = 1; k <= 4; k++) total += int'(ages[k]);
+    // more appends while the sweep runs, below the ring size
+    if ($urandom % 40 == 0) begin
+      int k = rnd(0, 3);
+      if (ring_ref[k+1].size() + 4 < sizes[k] && app_q.size() == 0)
+        app_q.push_back('{part: PartW'(k + 1), region: 2'd0, page: PageIdxW'(next_page++)});
+    end
+  end
+  if (ring_fills < 20 || ring_spills < 20) fail("too little ring traffic");
+  drain();
+endtask
+
+// ==========================================================================
+// Sweep above the high watermark until the low one
+// ==========================================================================
+task automatic t_sweep_watermark();
+  int a;
+  int c;
+  set_marks(0, 20, 10);
+  for (int i = 0; i < 30; i++) add_page(0, 0, i, 0, 1);
+  wait_apps();
+  begin
+    int n = 0;
+    while (need_ref[0] || !tier_idle()) begin
       step();
-      total = 0;
-      for (int k = 1; k <= 4; k++) total += int'(ages[k]);
-      // more appends while the sweep runs, below the ring size
-      if ($urandom % 40 == 0) begin
-        int k = rnd(0, 3);
-        if (ring_ref[k + 1].size() + 4 < sizes[k] && app_q.size() == 0)
-          app_q.push_back('{part: PartW'(k + 1), region: 2'd0, page: PageIdxW'(next_page++)});
-      end
+      if (++n > 100000) fail("sweep did not reach the low watermark");
     end
-    if (ring_fills < 20 || ring_spills < 20) fail("too little ring traffic");
-    drain();
-  endtask
+  end
+  step(50);
+  if (used[0] > 10 || used[0] < 8) fail($sformatf("sweep stopped at %0d frames", used[0]));
+  a = ages[0];
+  c = cmds_seen.size();
+  step(3000);
+  if (ages[0] != a || cmds_seen.size() != c) fail("sweep ran below the high watermark");
+  // above the high watermark again
+  for (int i = 30; i < 45; i++) add_page(0, 0, i, 0, 1);
+  wait_apps();
+  step(10);
+  begin
+    int n = 0;
+    while (need_ref[0] || !tier_idle()) begin
+      step();
+      if (++n > 100000) fail("second sweep did not reach the low watermark");
+    end
+  end
+  step(50);
+  if (ages[0] == a) fail("sweep did not restart");
+  if (used[0] > 10 || used[0] < 8) fail($sformatf("second sweep stopped at %0d frames", used[0]));
+  drain();
+endtask
 
-  // ==========================================================================
-  // Sweep above the high watermark until the low one
-  // ==========================================================================
-  task automatic t_sweep_watermark();
-    int a;
-    int c;
-    set_marks(0, 20, 10);
-    for (int i = 0; i < 30; i++) add_page(0, 0, i, 0, 1);
-    wait_apps();
-    begin
-      int n = 0;
-      while (need_ref[0] || !tier_idle()) begin
-        step();
-        if (++n > 100000) fail("sweep did not reach the low watermark");
-      end
+// ==========================================================================
+// Hotness aged on every lap, then demotion
+// ==========================================================================
+task automatic t_age_demote();
+  set_marks(2, 0, 0);
+  for (int i = 0; i < 8; i++) add_page(2, 1, 40 + i, i % 4, 1);
+  wait_apps();
+  begin
+    int n = 0;
+    while (used[2] != 0 || !tier_idle()) begin
+      step();
+      if (++n > 100000) fail("pages not demoted");
     end
-    step(50);
-    if (used[0] > 10 || used[0] < 8) fail($sformatf("sweep stopped at %0d frames", used[0]));
-    a = ages[0];
-    c = cmds_seen.size();
-    step(3000);
-    if (ages[0] != a || cmds_seen.size() != c) fail("sweep ran below the high watermark");
-    // above the high watermark again
-    for (int i = 30; i < 45; i++) add_page(0, 0, i, 0, 1);
-    wait_apps();
-    step(10);
-    begin
-      int n = 0;
-      while (need_ref[0] || !tier_idle()) begin
-        step();
-        if (++n > 100000) fail("second sweep did not reach the low watermark");
-      end
-    end
-    step(50);
-    if (ages[0] == a) fail("sweep did not restart");
-    if (used[0] > 10 || used[0] < 8) fail($sformatf("second sweep stopped at %0d frames", used[0]));
-    drain();
-  endtask
+  end
+  for (int i = 0; i < 8; i++) begin
+    svr_desc_t d = get_desc(key(2'd1, PageIdxW'(40 + i)));
+    if (count_ages(1, 40 + i) != i % 4 + 1)
+      fail($sformatf("page %0d looked up %0d times", 40 + i, count_ages(1, 40 + i)));
+    if (d.tier || d.ring) fail($sformatf("page %0d not demoted", 40 + i));
+  end
+  if (count_cmds(2, -1) != 8) fail("wrong number of demotions");
+  foreach (cmds_seen[i]) begin
+    if (cmds_seen[i].kind != MoveDemote || cmds_seen[i].hold ||
+          cmds_seen[i].desc_line != {desc_base(
+            1
+        ), 6'd0} + MemLineW'(cmds_seen[i].pg.page))
+      fail("demotion command wrong");
+  end
+  foreach (dones_seen[i]) if (dones_seen[i].status != MvCommitted) fail("demotion not committed");
+  if (ref_live(2) != 0) fail("ring not empty");
+  drain();
+endtask
 
-  // ==========================================================================
-  // Hotness aged on every lap, then demotion
-  // ==========================================================================
-  task automatic t_age_demote();
-    set_marks(2, 0, 0);
-    for (int i = 0; i < 8; i++) add_page(2, 1, 40 + i, i % 4, 1);
-    wait_apps();
-    begin
-      int n = 0;
-      while (used[2] != 0 || !tier_idle()) begin
-        step();
-        if (++n > 100000) fail("pages not demoted");
-      end
-    end
-    for (int i = 0; i < 8; i++) begin
-      svr_desc_t d = get_desc(key(2'd1, PageIdxW'(40 + i)));
-      if (count_ages(1, 40 + i) != i % 4 + 1)
-        fail($sformatf("page %0d looked up %0d times", 40 + i, count_ages(1, 40 + i)));
-      if (d.tier || d.ring) fail($sformatf("page %0d not demoted", 40 + i));
-    end
-    if (count_cmds(2, -1) != 8) fail("wrong number of demotions");
-    foreach (cmds_seen[i]) begin
-      if (cmds_seen[i].kind != MoveDemote || cmds_seen[i].hold ||
-          cmds_seen[i].desc_line != {desc_base(1), 6'd0} + MemLineW'(cmds_seen[i].pg.page))
-        fail("demotion command wrong");
-    end
-    foreach (dones_seen[i]) if (dones_seen[i].status != MvCommitted) fail("demotion not committed");
-    if (ref_live(2) != 0) fail("ring not empty");
-    drain();
-  endtask
+// ==========================================================================
+// Stale entries dropped, their ring bits cleared
+// ==========================================================================
+task automatic t_stale();
+  for (int i = 0; i < 10; i++) add_page(3, 2, 60 + i, 1, 1);
+  wait_apps();
+  for (int i = 0; i < 5; i++) begin
+    longint k = key(2'd2, PageIdxW'(60 + i));
+    svr_desc_t d = desc_m[k];
+    if (i < 2) d.tier = 1'b0;
+    else if (i < 4) d.part = 4'd9;
+    else d.ring = 1'b0;
+    desc_m[k] = d;
+  end
+  set_marks(3, 0, 0);
+  wait_idle_ring(3, 60000);
+  for (int i = 0; i < 10; i++) begin
+    int n = count_ages(2, 60 + i);
+    if (i < 5 && n != 1) fail($sformatf("stale page %0d looked up %0d times", 60 + i, n));
+    if (i >= 5 && n != 2) fail($sformatf("page %0d looked up %0d times", 60 + i, n));
+    if (i < 5 && get_desc(key(2'd2, PageIdxW'(60 + i))).ring) fail("ring bit of a stale page kept");
+  end
+  if (count_cmds(3, -1) != 5) fail("stale page demoted");
+  used[3] = 0;
+  drain();
+endtask
 
-  // ==========================================================================
-  // Stale entries dropped, their ring bits cleared
-  // ==========================================================================
-  task automatic t_stale();
-    for (int i = 0; i < 10; i++) add_page(3, 2, 60 + i, 1, 1);
-    wait_apps();
-    for (int i = 0; i < 5; i++) begin
-      longint k = key(2'd2, PageIdxW'(60 + i));
-      svr_desc_t d = desc_m[k];
-      if (i < 2) d.tier = 1'b0;
-      else if (i < 4) d.part = 4'd9;
-      else d.ring = 1'b0;
+// ==========================================================================
+// All-zero pages freed; clear and rewrite never grow the ring (R3-3)
+// ==========================================================================
+task automatic t_zero_free();
+  int freed = 0;
+  set_ring(4, 8);
+  for (int i = 0; i < 6; i++) add_page(4, 3, i, 15, 1);
+  wait_apps();
+  set_marks(4, 0, 0);
+  for (int it = 0; it < 400; it++) begin
+    int pg = rnd(0, 5);
+    longint k = key(2'd3, PageIdxW'(pg));
+    svr_desc_t d = get_desc(k);
+    int ringed = 0;
+    if (!(locked_m.exists(k) && locked_m[k])) begin
+      // page clear
+      if (d.tier) begin
+        d.cls = '0;
+        d.hotness = '0;
+        d.poison = 1'b0;
+      end else begin
+        d = '0;
+      end
       desc_m[k] = d;
     end
-    set_marks(3, 0, 0);
-    wait_idle_ring(3, 60000);
-    for (int i = 0; i < 10; i++) begin
-      int n = count_ages(2, 60 + i);
-      if (i < 5 && n != 1) fail($sformatf("stale page %0d looked up %0d times", 60 + i, n));
-      if (i >= 5 && n != 2) fail($sformatf("page %0d looked up %0d times", 60 + i, n));
-      if (i < 5 && get_desc(key(2'd2, PageIdxW'(60 + i))).ring) fail("ring bit of a stale page kept");
-    end
-    if (count_cmds(3, -1) != 5) fail("stale page demoted");
-    used[3] = 0;
-    drain();
-  endtask
-
-  // ==========================================================================
-  // All-zero pages freed; clear and rewrite never grow the ring (R3-3)
-  // ==========================================================================
-  task automatic t_zero_free();
-    int freed = 0;
-    set_ring(4, 8);
-    for (int i = 0; i < 6; i++) add_page(4, 3, i, 15, 1);
-    wait_apps();
-    set_marks(4, 0, 0);
-    for (int it = 0; it < 400; it++) begin
-      int pg = rnd(0, 5);
-      longint k = key(2'd3, PageIdxW'(pg));
-      svr_desc_t d = get_desc(k);
-      int ringed = 0;
-      if (!(locked_m.exists(k) && locked_m[k])) begin
-        // page clear
-        if (d.tier) begin
-          d.cls = '0;
-          d.hotness = '0;
-          d.poison = 1'b0;
-        end else begin
-          d = '0;
+    step(rnd(0, 40));
+    d = get_desc(k);
+    if (!(locked_m.exists(k) && locked_m[k])) begin
+      // rewrite
+      if (!has_storage(d) && !d.tier) begin
+        d = '0;
+        d.tier = 1'b1;
+        d.part = 4'd4;
+        d.chunk[0] = ChunkPtrW'((pg + 1) << 3);
+        used[4]++;
+        if (!d.ring) begin
+          d.ring = 1'b1;
+          app_q.push_back('{part: 4'd4, region: 2'd3, page: PageIdxW'(pg)});
         end
-        desc_m[k] = d;
       end
-      step(rnd(0, 40));
-      d = get_desc(k);
-      if (!(locked_m.exists(k) && locked_m[k])) begin
-        // rewrite
-        if (!has_storage(d) && !d.tier) begin
-          d = '0;
-          d.tier = 1'b1;
-          d.part = 4'd4;
-          d.chunk[0] = ChunkPtrW'((pg + 1) << 3);
-          used[4]++;
-          if (!d.ring) begin
-            d.ring = 1'b1;
-            app_q.push_back('{part: 4'd4, region: 2'd3, page: PageIdxW'(pg)});
-          end
-        end
-        if (d.tier) begin
-          for (int i = 0; i < PageLines; i++) d.cls[i] = 4'd1;
-          d.hotness = 4'd15;
-        end
-        desc_m[k] = d;
+      if (d.tier) begin
+        for (int i = 0; i < PageLines; i++) d.cls[i] = 4'd1;
+        d.hotness = 4'd15;
       end
-      step(rnd(0, 40));
-      for (int i = 0; i < 6; i++) if (get_desc(key(2'd3, PageIdxW'(i))).ring) ringed++;
-      if (ref_live(4) > ringed) fail($sformatf("ring holds %0d entries for %0d ringed pages",
-                                               ref_live(4), ringed));
+      desc_m[k] = d;
     end
-    foreach (ops_seen[i]) if (ops_seen[i].op == LopAge && ops_seen[i].part == 4) freed++;
-    if (ring_max[4] > 6) fail($sformatf("ring grew to %0d", ring_max[4]));
-    if (freed < 20) fail("too few look-ups");
-    drain();
-  endtask
+    step(rnd(0, 40));
+    for (int i = 0; i < 6; i++) if (get_desc(key(2'd3, PageIdxW'(i))).ring) ringed++;
+    if (ref_live(4) > ringed)
+      fail($sformatf("ring holds %0d entries for %0d ringed pages", ref_live(4), ringed));
+  end
+  foreach (ops_seen[i]) if (ops_seen[i].op == LopAge && ops_seen[i].part == 4) freed++;
+  if (ring_max[4] > 6) fail($sformatf("ring grew to %0d", ring_max[4]));
+  if (freed < 20) fail("too few look-ups");
+  drain();
+endtask
 
-  // ==========================================================================
-  // Forced sweep and the lap rule (R2-2)
-  // ==========================================================================
-  task automatic t_force_lap();
-    int a0;
-    int d0;
-    int n;
-    // partition 5: nothing can be demoted, the lap fails
-    for (int i = 0; i < 12; i++) add_page(5, 0, 100 + i, 5, 2);
-    wait_apps();
-    step(20);
-    a0 = forced_ages[5];
-    d0 = count_dones(5);
-    pulse_force(5);
-    n = 0;
-    while (!lapfail[5]) begin
-      step();
-      if (++n > 60000) fail("lap never failed");
-    end
-    if (forced_ages[5] - a0 != 12) fail($sformatf("lapfail after %0d forced look-ups", forced_ages[5] - a0));
-    if (count_dones(5) - d0 != 12) fail("lapfail before the lap's demotions ended");
-    foreach (dones_seen[i]) if (dones_seen[i].pg.part == 5 && dones_seen[i].status != MvSkipped)
+// ==========================================================================
+// Forced sweep and the lap rule (R2-2)
+// ==========================================================================
+task automatic t_force_lap();
+  int a0;
+  int d0;
+  int n;
+  // partition 5: nothing can be demoted, the lap fails
+  for (int i = 0; i < 12; i++) add_page(5, 0, 100 + i, 5, 2);
+  wait_apps();
+  step(20);
+  a0 = forced_ages[5];
+  d0 = count_dones(5);
+  pulse_force(5);
+  n = 0;
+  while (!lapfail[5]) begin
+    step();
+    if (++n > 60000) fail("lap never failed");
+  end
+  if (forced_ages[5] - a0 != 12)
+    fail($sformatf("lapfail after %0d forced look-ups", forced_ages[5] - a0));
+  if (count_dones(5) - d0 != 12) fail("lapfail before the lap's demotions ended");
+  foreach (dones_seen[i])
+    if (dones_seen[i].pg.part == 5 && dones_seen[i].status != MvSkipped)
       fail("demotion of an incompressible page not skipped");
-    a0 = ages[5];
-    step(2000);
-    if (!lapfail[5]) fail("lapfail dropped without a freed frame");
-    if (ages[5] != a0) fail("forced sweep went on after its lap");
-    freed_q.push_back(5);
-    while (freed_q.size() != 0) step();
-    step(2);
-    if (lapfail[5]) fail("lapfail not cleared by a freed frame");
+  a0 = ages[5];
+  step(2000);
+  if (!lapfail[5]) fail("lapfail dropped without a freed frame");
+  if (ages[5] != a0) fail("forced sweep went on after its lap");
+  freed_q.push_back(5);
+  while (freed_q.size() != 0) step();
+  step(2);
+  if (lapfail[5]) fail("lapfail not cleared by a freed frame");
 
-    // partition 6: one page demotes, a frame is freed, no lapfail
-    for (int i = 0; i < 12; i++) add_page(6, 1, 120 + i, 5, i == 7 ? 1 : 2);
-    wait_apps();
-    step(20);
-    pulse_force(6);
-    n = 0;
-    while (used[6] == 12 || !tier_idle()) begin
-      step();
-      if (lapfail[6]) fail("lapfail although a demotion freed a frame");
-      if (++n > 60000) fail("forced demotion did not commit");
-    end
-    step(3000);
+  // partition 6: one page demotes, a frame is freed, no lapfail
+  for (int i = 0; i < 12; i++) add_page(6, 1, 120 + i, 5, i == 7 ? 1 : 2);
+  wait_apps();
+  step(20);
+  pulse_force(6);
+  n = 0;
+  while (used[6] == 12 || !tier_idle()) begin
+    step();
     if (lapfail[6]) fail("lapfail although a demotion freed a frame");
+    if (++n > 60000) fail("forced demotion did not commit");
+  end
+  step(3000);
+  if (lapfail[6]) fail("lapfail although a demotion freed a frame");
 
-    // partition 7: a growth frame is offered at the lap end, no lapfail
-    for (int i = 0; i < 6; i++) add_page(7, 2, 140 + i, 5, 2);
-    wait_apps();
-    step(20);
-    frame_valid_tb[7] = 1'b1;
-    a0 = forced_ages[7];
-    pulse_force(7);
-    n = 0;
-    while (forced_ages[7] - a0 < 6 || !tier_idle()) begin
-      step();
-      if (++n > 60000) fail("forced lap of partition 7 did not run");
-    end
-    step(200);
-    frame_valid_tb[7] = 1'b0;
-    step(200);
-    if (lapfail[7]) fail("lapfail set while a frame was offered");
+  // partition 7: a growth frame is offered at the lap end, no lapfail
+  for (int i = 0; i < 6; i++) add_page(7, 2, 140 + i, 5, 2);
+  wait_apps();
+  step(20);
+  frame_valid_tb[7] = 1'b1;
+  a0 = forced_ages[7];
+  pulse_force(7);
+  n = 0;
+  while (forced_ages[7] - a0 < 6 || !tier_idle()) begin
+    step();
+    if (++n > 60000) fail("forced lap of partition 7 did not run");
+  end
+  step(200);
+  frame_valid_tb[7] = 1'b0;
+  step(200);
+  if (lapfail[7]) fail("lapfail set while a frame was offered");
 
-    // partition 8: a frame freed to it in the middle of the lap ends the force
-    for (int i = 0; i < 12; i++) add_page(8, 3, 160 + i, 5, 2);
-    wait_apps();
-    step(20);
-    a0 = forced_ages[8];
-    pulse_force(8);
-    n = 0;
-    while (forced_ages[8] - a0 < 4) begin
-      step();
-      if (++n > 60000) fail("forced lap of partition 8 did not run");
-    end
-    freed_q.push_back(8);
-    while (freed_q.size() != 0) step();
-    wait_quiet(20000);
-    a0 = forced_ages[8];
-    step(3000);
-    if (forced_ages[8] != a0) fail("forced sweep went on after a freed frame");
-    if (lapfail[8] || lapfails != 1) fail("lapfail after a freed frame");
-    drain();
-  endtask
+  // partition 8: a frame freed to it in the middle of the lap ends the force
+  for (int i = 0; i < 12; i++) add_page(8, 3, 160 + i, 5, 2);
+  wait_apps();
+  step(20);
+  a0 = forced_ages[8];
+  pulse_force(8);
+  n = 0;
+  while (forced_ages[8] - a0 < 4) begin
+    step();
+    if (++n > 60000) fail("forced lap of partition 8 did not run");
+  end
+  freed_q.push_back(8);
+  while (freed_q.size() != 0) step();
+  wait_quiet(20000);
+  a0 = forced_ages[8];
+  step(3000);
+  if (forced_ages[8] != a0) fail("forced sweep went on after a freed frame");
+  if (lapfail[8] || lapfails != 1) fail("lapfail after a freed frame");
+  drain();
+endtask
 
-  // ==========================================================================
-  // Promotion queue: order, duplicates, full, no space
-  // ==========================================================================
-  task automatic t_promo_dup();
-    int n;
-    int pages[8] = '{200, 200, 201, 200, 202, 203, 204, 205};
-    for (int i = 200; i < 206; i++) add_packed(6, 1, i);
-    frames_left[6] = 100;
-    bg_ok[6] = 1'b0;
-    foreach (pages[i]) pulse_promote(6, 1, pages[i]);
-    step(20);
-    if (count_cmds(6, -1) != 0) fail("promotion started without background tokens");
-    bg_ok[6] = 1'b1;
-    n = 0;
-    while (count_dones(6) < 4 || !tier_idle()) begin
-      step();
-      if (++n > 20000) fail("promotions did not run");
-    end
-    step(200);
-    if (cmds_seen.size() != 4) fail($sformatf("%0d promotions instead of 4", cmds_seen.size()));
-    for (int i = 0; i < 4; i++) begin
-      if (cmds_seen[i].kind != MovePromote || cmds_seen[i].pg.page != 200 + i ||
-          cmds_seen[i].desc_line != {desc_base(1), 6'd0} + MemLineW'(200 + i))
-        fail($sformatf("promotion %0d wrong", i));
-      if (!get_desc(key(2'd1, PageIdxW'(200 + i))).tier) fail("page not promoted");
-    end
+// ==========================================================================
+// Promotion queue: order, duplicates, full, no space
+// ==========================================================================
+task automatic t_promo_dup();
+  int n;
+  int pages[8] = '{200, 200, 201, 200, 202, 203, 204, 205};
+  for (int i = 200; i < 206; i++) add_packed(6, 1, i);
+  frames_left[6] = 100;
+  bg_ok[6] = 1'b0;
+  foreach (pages[i]) pulse_promote(6, 1, pages[i]);
+  step(20);
+  if (count_cmds(6, -1) != 0) fail("promotion started without background tokens");
+  bg_ok[6] = 1'b1;
+  n = 0;
+  while (count_dones(
+      6
+  ) < 4 || !tier_idle()) begin
+    step();
+    if (++n > 20000) fail("promotions did not run");
+  end
+  step(200);
+  if (cmds_seen.size() != 4) fail($sformatf("%0d promotions instead of 4", cmds_seen.size()));
+  for (int i = 0; i < 4; i++) begin
+    if (cmds_seen[i].kind != MovePromote || cmds_seen[i].pg.page != 200 + i ||
+          cmds_seen[i].desc_line != {desc_base(
+            1
+        ), 6'd0} + MemLineW'(200 + i))
+      fail($sformatf("promotion %0d wrong", i));
+    if (!get_desc(key(2'd1, PageIdxW'(200 + i))).tier) fail("page not promoted");
+  end
 
-    // duplicate of a promotion in flight
-    pulse_promote(6, 1, 204);
-    n = 0;
-    while (count_cmds(6, 204) == 0) begin
-      step();
-      if (++n > 2000) fail("promotion of 204 not started");
-    end
-    pulse_promote(6, 1, 204);
-    n = 0;
-    while (!tier_idle()) begin
-      step();
-      if (++n > 20000) fail("promotion of 204 did not end");
-    end
-    step(200);
-    if (count_cmds(6, 204) != 1) fail("duplicate of a running promotion not dropped");
+  // duplicate of a promotion in flight
+  pulse_promote(6, 1, 204);
+  n = 0;
+  while (count_cmds(
+      6, 204
+  ) == 0) begin
+    step();
+    if (++n > 2000) fail("promotion of 204 not started");
+  end
+  pulse_promote(6, 1, 204);
+  n = 0;
+  while (!tier_idle()) begin
+    step();
+    if (++n > 20000) fail("promotion of 204 did not end");
+  end
+  step(200);
+  if (count_cmds(6, 204) != 1) fail("duplicate of a running promotion not dropped");
 
-    // no frame: dropped, and the next attempt holds the page
-    frames_left[6] = 0;
-    pulse_promote(6, 1, 205);
-    wait_quiet(20000);
-    if (count_cmds(6, 205) != 1) fail("promotion without a frame retried or lost");
-    if (dones_seen[$].status != MvNoSpace) fail("promotion without a frame not reported");
-    frames_left[6] = 1;
-    pulse_promote(6, 1, 205);
-    wait_quiet(20000);
-    if (count_cmds(6, 205) != 2 || !cmds_seen[$].hold) fail("retry after no space does not hold");
-    if (dones_seen[$].status != MvCommitted) fail("retried promotion not committed");
-    drain();
-  endtask
+  // no frame: dropped, and the next attempt holds the page
+  frames_left[6] = 0;
+  pulse_promote(6, 1, 205);
+  wait_quiet(20000);
+  if (count_cmds(6, 205) != 1) fail("promotion without a frame retried or lost");
+  if (dones_seen[$].status != MvNoSpace) fail("promotion without a frame not reported");
+  frames_left[6] = 1;
+  pulse_promote(6, 1, 205);
+  wait_quiet(20000);
+  if (count_cmds(6, 205) != 2 || !cmds_seen[$].hold) fail("retry after no space does not hold");
+  if (dones_seen[$].status != MvCommitted) fail("retried promotion not committed");
+  drain();
+endtask
 
-  // ==========================================================================
-  // Ring fill and spill errors
-  // ==========================================================================
-  task automatic t_ring_err();
-    age_mode = AgeStale;
-    set_ring(7, 300);
-    fail_spill_at = 1;
-    fail_fill_at = 2;
-    for (int i = 0; i < 120; i++) app_q.push_back('{part: 4'd7, region: 2'd0, page: PageIdxW'(500 + i)});
-    wait_apps();
-    step(500);
-    set_marks(7, 0, 0);
-    used[7] = 1;
-    wait_idle_ring(7, 60000);
-    if (ring_errs.size() != 2) fail("errors not injected");
-    if (lost_entries == 0) fail("no entry lost");
-    step(20);
-    if (errs_seen.size() != 2) fail($sformatf("%0d errors logged", errs_seen.size()));
-    foreach (errs_seen[i]) begin
-      if (errs_seen[i].code != ErrRing || errs_seen[i].part != 7) fail("wrong error report");
-      if (errs_seen[i].addr != HostAddrW'(ring_errs[0].addr) &&
+// ==========================================================================
+// Ring fill and spill errors
+// ==========================================================================
+task automatic t_ring_err();
+  age_mode = AgeStale;
+  set_ring(7, 300);
+  fail_spill_at = 1;
+  fail_fill_at  = 2;
+  for (int i = 0; i < 120; i++)
+    app_q.push_back('{part: 4'd7, region: 2'd0, page: PageIdxW'(500 + i)});
+  wait_apps();
+  step(500);
+  set_marks(7, 0, 0);
+  used[7] = 1;
+  wait_idle_ring(7, 60000);
+  if (ring_errs.size() != 2) fail("errors not injected");
+  if (lost_entries == 0) fail("no entry lost");
+  step(20);
+  if (errs_seen.size() != 2) fail($sformatf("%0d errors logged", errs_seen.size()));
+  foreach (errs_seen[i]) begin
+    if (errs_seen[i].code != ErrRing || errs_seen[i].part != 7) fail("wrong error report");
+    if (errs_seen[i].addr != HostAddrW'(ring_errs[0].addr) &&
           errs_seen[i].addr != HostAddrW'(ring_errs[1].addr))
-        fail($sformatf("error address %h not a failed line", errs_seen[i].addr));
-    end
-    drain();
-  endtask
+      fail($sformatf("error address %h not a failed line", errs_seen[i].addr));
+  end
+  drain();
+endtask
 
-  // ==========================================================================
-  // Everything at once
-  // ==========================================================================
-  task automatic t_random();
-    int next_page = 3000;
-    int sizes[NumPart];
-    int packed_pages[$];
-    lane_ready_pct = 50;
+// ==========================================================================
+// Everything at once
+// ==========================================================================
+task automatic t_random();
+  int next_page = 3000;
+  int sizes[NumPart];
+  int packed_pages[$];
+  lane_ready_pct = 50;
+  for (int p = 0; p < NumPart; p++) begin
+    sizes[p] = rnd(20, 200);
+    set_ring(p, sizes[p]);
+    frames_left[p] = rnd(0, 8);
+  end
+  for (int it = 0; it < 30000; it++) begin
+    int p = rnd(0, NumPart - 1);
+    int what = rnd(0, 99);
+    if (what < 30) begin
+      if (ring_ref[p].size() + 6 < sizes[p] && used[p] + 6 < sizes[p] && app_q.size() < 4)
+        add_page(p, rnd(0, 3), next_page++, rnd(0, 4), rnd(0, 2));
+    end else if (what < 36) begin
+      int high = rnd(0, 40);
+      set_marks(p, high, rnd(0, high));
+    end else if (what < 37) begin
+      pulse_force(p);
+    end else if (what < 40) begin
+      int pg = next_page++;
+      add_packed(p, 1, pg);
+      pulse_promote(p, 1, pg);
+      if (rnd(0, 1) == 0) pulse_promote(p, 1, pg);
+    end else if (what < 41) begin
+      bg_ok[p] = ~bg_ok[p];
+    end else if (what < 42) begin
+      frames_left[p] = rnd(0, 4);
+      frame_valid_tb[p] = rnd(0, 3) == 0;
+    end else if (what < 43) begin
+      mdc_ready_pct  = rnd(20, 100);
+      lane_ready_pct = rnd(20, 100);
+    end
+    step();
+  end
+  bg_ok = '1;
+  frame_valid_tb = '0;
+  mdc_ready_pct = 70;
+  lane_ready_pct = 80;
+  drain();
+  begin
+    int st[8] = '{default: 0};
+    int forced = 0;
+    int total = 0;
+    foreach (dones_seen[i]) st[dones_seen[i].status]++;
     for (int p = 0; p < NumPart; p++) begin
-      sizes[p] = rnd(20, 200);
-      set_ring(p, sizes[p]);
-      frames_left[p] = rnd(0, 8);
+      forced += forced_ages[p];
+      total += ages[p];
     end
-    for (int it = 0; it < 30000; it++) begin
-      int p = rnd(0, NumPart - 1);
-      int what = rnd(0, 99);
-      if (what < 30) begin
-        if (ring_ref[p].size() + 6 < sizes[p] && used[p] + 6 < sizes[p] && app_q.size() < 4)
-          add_page(p, rnd(0, 3), next_page++, rnd(0, 4), rnd(0, 2));
-      end else if (what < 36) begin
-        int high = rnd(0, 40);
-        set_marks(p, high, rnd(0, high));
-      end else if (what < 37) begin
-        pulse_force(p);
-      end else if (what < 40) begin
-        int pg = next_page++;
-        add_packed(p, 1, pg);
-        pulse_promote(p, 1, pg);
-        if (rnd(0, 1) == 0) pulse_promote(p, 1, pg);
-      end else if (what < 41) begin
-        bg_ok[p] = ~bg_ok[p];
-      end else if (what < 42) begin
-        frames_left[p] = rnd(0, 4);
-        frame_valid_tb[p] = rnd(0, 3) == 0;
-      end else if (what < 43) begin
-        mdc_ready_pct = rnd(20, 100);
-        lane_ready_pct = rnd(20, 100);
-      end
-      step();
-    end
-    bg_ok = '1;
-    frame_valid_tb = '0;
-    mdc_ready_pct = 70;
-    lane_ready_pct = 80;
-    drain();
-    begin
-      int st[8] = '{default: 0};
-      int forced = 0;
-      int total = 0;
-      foreach (dones_seen[i]) st[dones_seen[i].status]++;
-      for (int p = 0; p < NumPart; p++) begin
-        forced += forced_ages[p];
-        total += ages[p];
-      end
-      $display("random: %0d look-ups (%0d forced), %0d lapfails, %0d fills, %0d spills",
-               total, forced, lapfails, ring_fills, ring_spills);
-      $display("random: moves committed %0d busy %0d skipped %0d nospace %0d aborted %0d",
-               st[MvCommitted], st[MvBusy], st[MvSkipped], st[MvNoSpace], st[MvAborted]);
-      if (lapfails == 0 || forced == 0 || st[MvCommitted] == 0 || st[MvSkipped] == 0)
-        fail("random run missed a case");
-    end
-  endtask
+    $display("random: %0d look-ups (%0d forced), %0d lapfails, %0d fills, %0d spills", total,
+             forced, lapfails, ring_fills, ring_spills);
+    $display("random: moves committed %0d busy %0d skipped %0d nospace %0d aborted %0d",
+             st[MvCommitted], st[MvBusy], st[MvSkipped], st[MvNoSpace], st[MvAborted]);
+    if (lapfails == 0 || forced == 0 || st[MvCommitted] == 0 || st[MvSkipped] == 0)
+      fail("random run missed a case");
+  end
+endtask
 
-  // ==========================================================================
-  // Dispatch
-  // ==========================================================================
-  task automatic run_test(input string name);
-    unique case (name)
-      "tier_ring_basic":     t_ring_basic();
-      "tier_ring_onchip":    t_ring_onchip();
-      "tier_ring_wrap":      t_ring_wrap();
-      "tier_sweep_watermark": t_sweep_watermark();
-      "tier_age_demote":     t_age_demote();
-      "tier_stale":          t_stale();
-      "tier_zero_free":      t_zero_free();
-      "tier_force_lap":      t_force_lap();
-      "tier_promo_dup":      t_promo_dup();
-      "tier_ring_err":       t_ring_err();
-      "tier_random":         t_random();
-      default: fail("unknown test");
-    endcase
-  endtask
+// ==========================================================================
+// Dispatch
+// ==========================================================================
+task automatic run_test(input string name);
+  unique case (name)
+    "tier_ring_basic":      t_ring_basic();
+    "tier_ring_onchip":     t_ring_onchip();
+    "tier_ring_wrap":       t_ring_wrap();
+    "tier_sweep_watermark": t_sweep_watermark();
+    "tier_age_demote":      t_age_demote();
+    "tier_stale":           t_stale();
+    "tier_zero_free":       t_zero_free();
+    "tier_force_lap":       t_force_lap();
+    "tier_promo_dup":       t_promo_dup();
+    "tier_ring_err":        t_ring_err();
+    "tier_random":          t_random();
+    default:                fail("unknown test");
+  endcase
+endtask

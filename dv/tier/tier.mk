@@ -42,3 +42,18 @@ $(TIER_ENG_BIN): $(TIER_ENG_SRC) dv/tier/tb_tier_tests.svh
 $(addprefix test-,$(TIER_ENG_TESTS)): test-tier_engine_%: $(TIER_ENG_BIN)
 	$(TIER_ENG_BIN) $(VL_RUN_ARGS) +test=tier_$* +engine
 endif
+
+# Random traffic again with the RAM wrappers tiled from the ASAP7 macro models
+TIER_ASAP7_BIN := $(BUILD)/tier/asap7/tb_tier
+
+TESTS += tier_random_asap7
+
+$(TIER_ASAP7_BIN): $(TIER_SRC) dv/tier/tb_tier_tests.svh
+	@mkdir -p $(BUILD)/tier/asap7
+	@$(VERILATOR) $(VL_SIM_FLAGS) -DSVR_ASAP7_MACROS -Idv/tier --top-module tb_tier \
+	    --Mdir $(BUILD)/tier/asap7 -o tb_tier $(TIER_SRC) $(shell cat rtl/svr_asap7_models.f) \
+	    > $(BUILD)/tier/asap7/build.log 2>&1 \
+	    || { tail -40 $(BUILD)/tier/asap7/build.log; echo "TEST FAILED: tier_random_asap7: build"; exit 1; }
+
+test-tier_random_asap7: $(TIER_ASAP7_BIN)
+	$(TIER_ASAP7_BIN) $(VL_RUN_ARGS) +test=tier_random +name=tier_random_asap7

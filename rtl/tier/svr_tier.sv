@@ -6,57 +6,57 @@ module svr_tier
   import svr_pkg::*;
   import svr_tier_pkg::*;
 (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  svr_region_t    [NumRegion-1:0]              csr_tier_region_i,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  svr_region_t    [NumRegion-1:0]                csr_tier_region_i,
     /* verilator lint_off UNUSEDSIGNAL */  // contract port, moves are sized from descriptors
-    input  svr_pool_cfg_t                               csr_tier_pool_i,
+    input  svr_pool_cfg_t                                 csr_tier_pool_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  svr_part_pool_t [  NumPart-1:0]              csr_tier_part_i,
+    input  svr_part_pool_t [  NumPart-1:0]                csr_tier_part_i,
     input  logic           [  NumPart-1:0][FrameCntW-1:0] alloc_used_frames_i,
-    input  logic           [  NumPart-1:0]              alloc_tier_freed_i,
-    input  logic           [  NumPart-1:0]              alloc_mdc_frame_valid_i,
-    input  logic                                        mdc_tier_append_valid_i,
-    input  svr_pgref_t                                  mdc_tier_append_i,
-    output logic           [  NumPart-1:0]              tier_mdc_append_ok_o,
-    input  logic                                        mdc_tier_promote_valid_i,
-    input  svr_pgref_t                                  mdc_tier_promote_i,
-    input  logic           [  NumPart-1:0]              mdc_tier_force_i,
-    output logic           [  NumPart-1:0]              tier_mdc_lapfail_o,
-    output logic                                        tier_mdc_valid_o,
-    input  logic                                        tier_mdc_ready_i,
-    output svr_eop_t                                    tier_mdc_op_o,
-    output svr_desc_t                                   tier_mdc_stage_o,
-    input  logic                                        mdc_eng_rsp_valid_i,
-    input  svr_ersp_t                                   mdc_eng_rsp_i,
-    input  logic                                        ldec_eng_rd_valid_i,
-    input  svr_crd_t                                    ldec_eng_rd_i,
-    input  logic                                        ldec_eng_mark_valid_i,
-    input  logic           [     EngW-1:0]              ldec_eng_mark_i,
-    output logic                                        tier_alloc_req_valid_o,
-    input  logic                                        tier_alloc_req_ready_i,
-    output svr_areq_t                                   tier_alloc_req_o,
-    input  logic                                        alloc_tier_rsp_valid_i,
-    input  svr_arsp_t                                   alloc_tier_rsp_i,
-    output logic                                        tier_alloc_free_valid_o,
-    input  logic                                        tier_alloc_free_ready_i,
-    output svr_free_t                                   tier_alloc_free_o,
-    output logic                                        tier_hif_fence_req_o,
-    input  logic                                        hif_tier_fence_done_i,
-    input  logic           [  NumPart-1:0]              qos_tier_bg_ok_i,
-    output logic                                        tier_qos_start_valid_o,
-    output logic           [    PartW-1:0]              tier_qos_start_part_o,
-    output logic                                        tier_msch_valid_o,
-    input  logic                                        tier_msch_ready_i,
-    output svr_dreq_t                                   tier_msch_req_o,
-    output svr_wdata_t                                  tier_msch_wdata_o,
-    input  logic                                        msch_rd_valid_i,
-    input  svr_drd_t                                    msch_rd_i,
-    input  logic                                        msch_wr_valid_i,
-    input  svr_dwr_t                                    msch_wr_i,
-    output logic                                        tier_csr_err_valid_o,
-    output svr_err_t                                    tier_csr_err_o,
-    output logic           [NumRegion-1:0]              tier_csr_busy_o
+    input  logic           [  NumPart-1:0]                alloc_tier_freed_i,
+    input  logic           [  NumPart-1:0]                alloc_mdc_frame_valid_i,
+    input  logic                                          mdc_tier_append_valid_i,
+    input  svr_pgref_t                                    mdc_tier_append_i,
+    output logic           [  NumPart-1:0]                tier_mdc_append_ok_o,
+    input  logic                                          mdc_tier_promote_valid_i,
+    input  svr_pgref_t                                    mdc_tier_promote_i,
+    input  logic           [  NumPart-1:0]                mdc_tier_force_i,
+    output logic           [  NumPart-1:0]                tier_mdc_lapfail_o,
+    output logic                                          tier_mdc_valid_o,
+    input  logic                                          tier_mdc_ready_i,
+    output svr_eop_t                                      tier_mdc_op_o,
+    output svr_desc_t                                     tier_mdc_stage_o,
+    input  logic                                          mdc_eng_rsp_valid_i,
+    input  svr_ersp_t                                     mdc_eng_rsp_i,
+    input  logic                                          ldec_eng_rd_valid_i,
+    input  svr_crd_t                                      ldec_eng_rd_i,
+    input  logic                                          ldec_eng_mark_valid_i,
+    input  logic           [     EngW-1:0]                ldec_eng_mark_i,
+    output logic                                          tier_alloc_req_valid_o,
+    input  logic                                          tier_alloc_req_ready_i,
+    output svr_areq_t                                     tier_alloc_req_o,
+    input  logic                                          alloc_tier_rsp_valid_i,
+    input  svr_arsp_t                                     alloc_tier_rsp_i,
+    output logic                                          tier_alloc_free_valid_o,
+    input  logic                                          tier_alloc_free_ready_i,
+    output svr_free_t                                     tier_alloc_free_o,
+    output logic                                          tier_hif_fence_req_o,
+    input  logic                                          hif_tier_fence_done_i,
+    input  logic           [  NumPart-1:0]                qos_tier_bg_ok_i,
+    output logic                                          tier_qos_start_valid_o,
+    output logic           [    PartW-1:0]                tier_qos_start_part_o,
+    output logic                                          tier_msch_valid_o,
+    input  logic                                          tier_msch_ready_i,
+    output svr_dreq_t                                     tier_msch_req_o,
+    output svr_wdata_t                                    tier_msch_wdata_o,
+    input  logic                                          msch_rd_valid_i,
+    input  svr_drd_t                                      msch_rd_i,
+    input  logic                                          msch_wr_valid_i,
+    input  svr_dwr_t                                      msch_wr_i,
+    output logic                                          tier_csr_err_valid_o,
+    output svr_err_t                                      tier_csr_err_o,
+    output logic           [NumRegion-1:0]                tier_csr_busy_o
 );
 
   localparam int unsigned LaneW = $bits(svr_dreq_t) + $bits(svr_wdata_t);
@@ -221,13 +221,13 @@ module svr_tier
       run_pg_q     <= '0;
     end else begin
       if (cmd_load) begin
-        cmd_valid_q    <= 1'b1;
-        cmd_q.kind     <= pick_dem ? MoveDemote : MovePromote;
-        cmd_q.hold     <= hold_valid_q && hold_pg_q == next_pg;
-        cmd_q.pg       <= next_pg;
+        cmd_valid_q <= 1'b1;
+        cmd_q.kind <= pick_dem ? MoveDemote : MovePromote;
+        cmd_q.hold <= hold_valid_q && hold_pg_q == next_pg;
+        cmd_q.pg <= next_pg;
         cmd_q.desc_line <= pick_dem ? demote_line :
                            {promo_region.desc_base, {LineIdxW{1'b0}}} + MemLineW'(promo.page);
-        prefer_pro_q   <= pick_dem;
+        prefer_pro_q <= pick_dem;
       end else if (cmd_ready) begin
         cmd_valid_q <= 1'b0;
       end

@@ -39,18 +39,26 @@ module svr_tier_chk
   // ==========================================================================
   a_mdc_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tier_mdc_valid_o && !tier_mdc_ready_i |=> tier_mdc_valid_o && $stable(tier_mdc_op_o))
+    tier_mdc_valid_o && !tier_mdc_ready_i |=> tier_mdc_valid_o && $stable(
+      tier_mdc_op_o
+  ))
   else $fatal(1, "%m: a_mdc_hold");
 
   a_msch_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     tier_msch_valid_o && !tier_msch_ready_i |=>
-      tier_msch_valid_o && $stable(tier_msch_req_o) && $stable(tier_msch_wdata_o))
+      tier_msch_valid_o && $stable(
+      tier_msch_req_o
+  ) && $stable(
+      tier_msch_wdata_o
+  ))
   else $fatal(1, "%m: a_msch_hold");
 
   a_cmd_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cmd_valid_q && !cmd_ready |=> cmd_valid_q && $stable(cmd_q))
+    cmd_valid_q && !cmd_ready |=> cmd_valid_q && $stable(
+      cmd_q
+  ))
   else $fatal(1, "%m: a_cmd_hold");
 
   a_no_valid_in_reset :
@@ -83,7 +91,9 @@ module svr_tier_chk
 
   a_age_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    age_valid && !age_ready |=> age_valid && $stable(age_op))
+    age_valid && !age_ready |=> age_valid && $stable(
+      age_op
+  ))
   else $fatal(1, "%m: a_age_hold");
 
   a_done_with_move :

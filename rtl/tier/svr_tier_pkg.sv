@@ -9,20 +9,20 @@ package svr_tier_pkg;
   // ==========================================================================
   // Sweep ring
   // ==========================================================================
-  localparam int unsigned RingEntW     = 32;
-  localparam int unsigned RingLineEnt  = LineBytes * 8 / RingEntW;   // 16
-  localparam int unsigned RingOffW     = 4;
-  localparam int unsigned RingPosW     = MemFrameW;                  // entry index
-  localparam int unsigned RingLineW    = RingPosW - RingOffW;
-  localparam int unsigned RingCntW     = FrameCntW;
-  localparam int unsigned RingNumW     = RingOffW + 1;               // entries of one line
-  localparam int unsigned RingSlotW    = 1;                          // RingTopLines = 2
+  localparam int unsigned RingEntW = 32;
+  localparam int unsigned RingLineEnt = LineBytes * 8 / RingEntW;  // 16
+  localparam int unsigned RingOffW = 4;
+  localparam int unsigned RingPosW = MemFrameW;  // entry index
+  localparam int unsigned RingLineW = RingPosW - RingOffW;
+  localparam int unsigned RingCntW = FrameCntW;
+  localparam int unsigned RingNumW = RingOffW + 1;  // entries of one line
+  localparam int unsigned RingSlotW = 1;  // RingTopLines = 2
   localparam int unsigned RingRamWords = NumPart * RingTopLines;
   localparam int unsigned RingRamAddrW = PartW + RingSlotW;
 
   // Entries first..last of a line
   function automatic logic [RingLineEnt-1:0] ring_mask(input logic [RingOffW-1:0] first,
-                                                        input logic [RingOffW-1:0] last);
+                                                       input logic [RingOffW-1:0] last);
     logic [RingLineEnt-1:0] upper;
     logic [RingLineEnt-1:0] lower;
     upper = {RingLineEnt{1'b1}} << first;
@@ -31,10 +31,10 @@ package svr_tier_pkg;
   endfunction
 
   typedef struct packed {
-    logic                 valid;
-    logic [1:0]           rsvd;
-    logic [RegionW-1:0]   region;
-    logic [PageIdxW-1:0]  page;
+    logic                valid;
+    logic [1:0]          rsvd;
+    logic [RegionW-1:0]  region;
+    logic [PageIdxW-1:0] page;
   } svr_ring_ent_t;
 
   // ==========================================================================
@@ -47,18 +47,18 @@ package svr_tier_pkg;
   // ==========================================================================
   typedef enum logic [2:0] {
     SweepIdle  = 3'd0,
-    SweepEntry = 3'd1,   // ring RAM read in flight
-    SweepLook  = 3'd2,   // region table look-up
-    SweepAge   = 3'd3,   // LopAge offered to svr_mdc
-    SweepWait  = 3'd4,   // LopAge answer awaited
-    SweepAct   = 3'd5    // answer applied
+    SweepEntry = 3'd1,  // ring RAM read in flight
+    SweepLook  = 3'd2,  // region table look-up
+    SweepAge   = 3'd3,  // LopAge offered to svr_mdc
+    SweepWait  = 3'd4,  // LopAge answer awaited
+    SweepAct   = 3'd5   // answer applied
   } sweep_st_e;
 
   typedef enum logic [1:0] {
-    DemIdle    = 2'd0,
-    DemPend    = 2'd1,   // offered to the engine
-    DemMove    = 2'd2,   // engine running the demotion
-    DemBack    = 2'd3    // not demoted, append again
+    DemIdle = 2'd0,
+    DemPend = 2'd1,  // offered to the engine
+    DemMove = 2'd2,  // engine running the demotion
+    DemBack = 2'd3   // not demoted, append again
   } dem_st_e;
 
 endpackage

@@ -14,9 +14,9 @@ module svr_tier_promo
     input  svr_pgref_t               in_i,
     input  logic       [NumMove-1:0] move_valid_i,
     input  svr_pgref_t [NumMove-1:0] move_i,
-    output logic       out_valid_o,
-    input  logic       out_ready_i,
-    output svr_pgref_t out_o
+    output logic                     out_valid_o,
+    input  logic                     out_ready_i,
+    output svr_pgref_t               out_o
 );
 
   localparam int unsigned PtrW = $clog2(PromoDepth);
@@ -48,8 +48,8 @@ module svr_tier_promo
     end
   end
 
-  assign full   = &valid_q;
-  assign push = in_valid_i && !dup && !full;
+  assign full        = &valid_q;
+  assign push        = in_valid_i && !dup && !full;
 
   assign out_valid_o = valid_q[rd_ptr_q];
   assign out_o       = page_q[rd_ptr_q];

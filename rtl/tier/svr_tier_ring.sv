@@ -6,32 +6,32 @@ module svr_tier_ring
   import svr_pkg::*;
   import svr_tier_pkg::*;
 (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  svr_part_pool_t [NumPart-1:0]              csr_part_i,
-    input  logic                                      mdc_append_valid_i,
-    input  svr_pgref_t                                mdc_append_i,
-    input  logic                                      sweep_append_valid_i,
-    output logic                                      sweep_append_ready_o,
-    input  svr_pgref_t                                sweep_append_i,
-    output logic           [NumPart-1:0]              append_ok_o,
-    output logic           [NumPart-1:0]              pop_ready_o,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  svr_part_pool_t [NumPart-1:0]               csr_part_i,
+    input  logic                                       mdc_append_valid_i,
+    input  svr_pgref_t                                 mdc_append_i,
+    input  logic                                       sweep_append_valid_i,
+    output logic                                       sweep_append_ready_o,
+    input  svr_pgref_t                                 sweep_append_i,
+    output logic           [NumPart-1:0]               append_ok_o,
+    output logic           [NumPart-1:0]               pop_ready_o,
     output logic           [NumPart-1:0][RingCntW-1:0] count_o,
-    input  logic                                      pop_valid_i,
-    input  logic           [  PartW-1:0]              pop_part_i,
-    output logic                                      ent_valid_o,
-    output svr_ring_ent_t                             ent_o,
-    output logic                                      ring_valid_o,
-    input  logic                                      ring_ready_i,
-    output svr_dreq_t                                 ring_req_o,
-    output svr_wdata_t                                ring_wdata_o,
-    input  logic                                      msch_rd_valid_i,
-    input  svr_drd_t                                  msch_rd_i,
-    input  logic                                      msch_wr_valid_i,
-    input  svr_dwr_t                                  msch_wr_i,
-    output logic                                      err_valid_o,
-    input  logic                                      err_ready_i,
-    output svr_err_t                                  err_o
+    input  logic                                       pop_valid_i,
+    input  logic           [  PartW-1:0]               pop_part_i,
+    output logic                                       ent_valid_o,
+    output svr_ring_ent_t                              ent_o,
+    output logic                                       ring_valid_o,
+    input  logic                                       ring_ready_i,
+    output svr_dreq_t                                  ring_req_o,
+    output svr_wdata_t                                 ring_wdata_o,
+    input  logic                                       msch_rd_valid_i,
+    input  svr_drd_t                                   msch_rd_i,
+    input  logic                                       msch_wr_valid_i,
+    input  svr_dwr_t                                   msch_wr_i,
+    output logic                                       err_valid_o,
+    input  logic                                       err_ready_i,
+    output svr_err_t                                   err_o
 );
 
   localparam int unsigned TopEnt = RingTopLines * RingLineEnt;
@@ -50,14 +50,14 @@ module svr_tier_ring
   } ring_ctx_t;
 
   typedef struct packed {
-    logic                                 spill;
-    logic                                 bad;
-    logic                                 slot;
-    logic [RingOffW-1:0]                  rot;    // tail bank of the first spilled entry
-    logic [PartW-1:0]                     part;
-    logic [RingOffW-1:0]                  first;
-    logic [RingOffW-1:0]                  last;
-    logic [RingLineW-1:0]                 line;
+    logic                 spill;
+    logic                 bad;
+    logic                 slot;
+    logic [RingOffW-1:0]  rot;    // tail bank less DRAM entry
+    logic [PartW-1:0]     part;
+    logic [RingOffW-1:0]  first;
+    logic [RingOffW-1:0]  last;
+    logic [RingLineW-1:0] line;
   } ring_issue_t;
 
   // ==========================================================================
@@ -128,9 +128,9 @@ module svr_tier_ring
     end
   end
 
-  assign app_pos      = tail_pos_q[app_part];
-  assign app_last     = app_pos == size_m1_q[app_part];
-  assign app_next     = app_last ? '0 : app_pos + 1'b1;
+  assign app_pos  = tail_pos_q[app_part];
+  assign app_last = app_pos == size_m1_q[app_part];
+  assign app_next = app_last ? '0 : app_pos + 1'b1;
 
   // ==========================================================================
   // Pop: head buffer, or the tail buffer when the whole ring is on chip
@@ -144,14 +144,14 @@ module svr_tier_ring
   logic pop_line_end;
   logic [RingPosW-1:0] pop_next;
 
-  assign pop_fire      = pop_valid_i && pop_ready_o[pop_part_i];
-  assign pop_head      = head_cnt_q[pop_part_i] != '0;
-  assign head_pop      = pop_fire && pop_head;
-  assign tail_pop      = pop_fire && !pop_head;
-  assign pop_pos       = head_pos_q[pop_part_i];
-  assign pop_last      = pop_pos == size_m1_q[pop_part_i];
-  assign pop_line_end  = pop_last || pop_pos[RingOffW-1:0] == '1;
-  assign pop_next      = pop_last ? '0 : pop_pos + 1'b1;
+  assign pop_fire     = pop_valid_i && pop_ready_o[pop_part_i];
+  assign pop_head     = head_cnt_q[pop_part_i] != '0;
+  assign head_pop     = pop_fire && pop_head;
+  assign tail_pop     = pop_fire && !pop_head;
+  assign pop_pos      = head_pos_q[pop_part_i];
+  assign pop_last     = pop_pos == size_m1_q[pop_part_i];
+  assign pop_line_end = pop_last || pop_pos[RingOffW-1:0] == '1;
+  assign pop_next     = pop_last ? '0 : pop_pos + 1'b1;
 
   // ==========================================================================
   // Spill and fill selection
@@ -184,10 +184,10 @@ module svr_tier_ring
     logic [RingOffW-1:0] line_end;
     logic [HeadCntW-1:0] line_num;
 
-    assign direct    = head_cnt_q[p] == '0 && dram_cnt_q[p] == '0 && !fill_busy_q[p];
+    assign direct = head_cnt_q[p] == '0 && dram_cnt_q[p] == '0 && !fill_busy_q[p];
     assign last_line = spill_pos_q[p][RingPosW-1:RingOffW] == size_m1_q[p][RingPosW-1:RingOffW];
-    assign line_end  = last_line ? size_m1_q[p][RingOffW-1:0] : '1;
-    assign line_num  = HeadCntW'(line_end) - HeadCntW'(spill_pos_q[p][RingOffW-1:0]) + 1'b1;
+    assign line_end = last_line ? size_m1_q[p][RingOffW-1:0] : '1;
+    assign line_num = HeadCntW'(line_end) - HeadCntW'(spill_pos_q[p][RingOffW-1:0]) + 1'b1;
     assign spill_want[p] = !spill_busy_q[p] && tail_cnt_q[p] >= line_num &&
                            (!direct || tail_cnt_q[p] == HeadCntW'(TopEnt));
     assign fill_want[p]  = dram_cnt_q[p] != '0 && head_lines_q[p] < LinesW'(RingTopLines) &&
@@ -232,11 +232,11 @@ module svr_tier_ring
   logic [RingNumW-1:0] spill_num;
   logic [RingPosW-1:0] spill_next;
 
-  assign spill_pos       = spill_pos_q[spill_part];
+  assign spill_pos = spill_pos_q[spill_part];
   assign spill_last_line = spill_pos[RingPosW-1:RingOffW] ==
                            size_m1_q[spill_part][RingPosW-1:RingOffW];
-  assign spill_end       = spill_last_line ? size_m1_q[spill_part][RingOffW-1:0] : '1;
-  assign spill_num       = RingNumW'(spill_end) - RingNumW'(spill_pos[RingOffW-1:0]) + 1'b1;
+  assign spill_end = spill_last_line ? size_m1_q[spill_part][RingOffW-1:0] : '1;
+  assign spill_num = RingNumW'(spill_end) - RingNumW'(spill_pos[RingOffW-1:0]) + 1'b1;
   assign spill_next      = spill_last_line ? '0 :
                            {spill_pos[RingPosW-1:RingOffW] + 1'b1, {RingOffW{1'b0}}};
 
@@ -249,15 +249,14 @@ module svr_tier_ring
   logic fill_slot;
   logic fill_bad;
 
-  assign fill_pos       = fill_pos_q[fill_part];
+  assign fill_pos = fill_pos_q[fill_part];
   assign fill_last_line = fill_pos[RingPosW-1:RingOffW] ==
                           size_m1_q[fill_part][RingPosW-1:RingOffW];
-  assign fill_end       = fill_last_line ? size_m1_q[fill_part][RingOffW-1:0] : '1;
-  assign fill_num       = RingNumW'(fill_end) - RingNumW'(fill_pos[RingOffW-1:0]) + 1'b1;
-  assign fill_next      = fill_last_line ? '0 :
-                          {fill_pos[RingPosW-1:RingOffW] + 1'b1, {RingOffW{1'b0}}};
-  assign fill_slot      = head_slot_q[fill_part] ^ (head_lines_q[fill_part] != '0);
-  assign fill_bad       = lost_valid_q[fill_part] && lost_pos_q[fill_part] == fill_pos;
+  assign fill_end = fill_last_line ? size_m1_q[fill_part][RingOffW-1:0] : '1;
+  assign fill_num = RingNumW'(fill_end) - RingNumW'(fill_pos[RingOffW-1:0]) + 1'b1;
+  assign fill_next = fill_last_line ? '0 : {fill_pos[RingPosW-1:RingOffW] + 1'b1, {RingOffW{1'b0}}};
+  assign fill_slot = head_slot_q[fill_part] ^ (head_lines_q[fill_part] != '0);
+  assign fill_bad = lost_valid_q[fill_part] && lost_pos_q[fill_part] == fill_pos;
 
   // ==========================================================================
   // Responses
@@ -437,7 +436,7 @@ module svr_tier_ring
     assign spill_slot   = spill_rd[TailIdxW-1] ^ spill_wrap[b];
     assign tail_rd_addr = spill_fire ? {spill_part, spill_slot} : {pop_part_i, pop_rd[TailIdxW-1]};
     assign tail_wr_en   = app_fire && app_wr[RingOffW-1:0] == RingOffW'(b);
-    assign head_wr_en = ret_ok && ret_mask[b];
+    assign head_wr_en   = ret_ok && ret_mask[b];
 
     svr_ram_1r1w #(
         .Words(RingRamWords),
@@ -491,7 +490,7 @@ module svr_tier_ring
     end
   end
 
-  assign pop_ent     = svr_ring_ent_t'(pop_head_q ? head_rd_data[pop_off_q] : tail_rd_data[pop_off_q]);
+  assign pop_ent = svr_ring_ent_t'(pop_head_q ? head_rd_data[pop_off_q] : tail_rd_data[pop_off_q]);
   assign ent_valid_o = pop_q;
 
   always_comb begin
@@ -510,14 +509,27 @@ module svr_tier_ring
 
   always_comb begin
     if (spill_fire) begin
-      issue_d = '{spill: 1'b1, bad: 1'b0, slot: 1'b0,
-                  rot: spill_rd[RingOffW-1:0] - spill_pos[RingOffW-1:0], part: spill_part,
-                  first: spill_pos[RingOffW-1:0], last: spill_end,
-                  line: spill_pos[RingPosW-1:RingOffW]};
+      issue_d = '{
+          spill: 1'b1,
+          bad: 1'b0,
+          slot: 1'b0,
+          rot: spill_rd[RingOffW-1:0] - spill_pos[RingOffW-1:0],
+          part: spill_part,
+          first: spill_pos[RingOffW-1:0],
+          last: spill_end,
+          line: spill_pos[RingPosW-1:RingOffW]
+      };
     end else begin
-      issue_d = '{spill: 1'b0, bad: fill_bad, slot: fill_slot, rot: '0, part: fill_part,
-                  first: fill_pos[RingOffW-1:0], last: fill_end,
-                  line: fill_pos[RingPosW-1:RingOffW]};
+      issue_d = '{
+          spill: 1'b0,
+          bad: fill_bad,
+          slot: fill_slot,
+          rot: '0,
+          part: fill_part,
+          first: fill_pos[RingOffW-1:0],
+          last: fill_end,
+          line: fill_pos[RingPosW-1:RingOffW]
+      };
     end
   end
 
@@ -562,18 +574,17 @@ module svr_tier_ring
       wdata_q     <= '0;
     end else begin
       if (issue_valid_q) begin
-        req_valid_q    <= 1'b1;
-        req_q.write    <= issue_q.spill;
-        req_q.narrow   <= 1'b0;
-        req_q.addr     <= issue_addr;
-        req_q.tag.src  <= SrcRing;
-        req_q.tag.idx  <= TrkW'({issue_q.spill, issue_q.part});
-        req_q.ctx      <= CtxW'({issue_q.bad, issue_q.slot, issue_q.first, issue_q.last,
-                                 issue_q.line});
-        req_q.prio     <= PrioBg;
-        req_q.part     <= issue_q.part;
-        wdata_q.strb   <= issue_q.spill ? issue_strb : '0;
-        wdata_q.data   <= spill_data;
+        req_valid_q <= 1'b1;
+        req_q.write <= issue_q.spill;
+        req_q.narrow <= 1'b0;
+        req_q.addr <= issue_addr;
+        req_q.tag.src <= SrcRing;
+        req_q.tag.idx <= TrkW'({issue_q.spill, issue_q.part});
+        req_q.ctx <= CtxW'({issue_q.bad, issue_q.slot, issue_q.first, issue_q.last, issue_q.line});
+        req_q.prio <= PrioBg;
+        req_q.part <= issue_q.part;
+        wdata_q.strb <= issue_q.spill ? issue_strb : '0;
+        wdata_q.data <= spill_data;
       end else if (ring_ready_i) begin
         req_valid_q <= 1'b0;
       end
@@ -632,10 +643,10 @@ module svr_tier_ring
       end
 
       if (err_take) begin
-        err_valid_q   <= 1'b1;
-        err_q.code    <= ErrRing;
-        err_q.part    <= rep_part;
-        err_q.region  <= '0;
+        err_valid_q <= 1'b1;
+        err_q.code <= ErrRing;
+        err_q.part <= rep_part;
+        err_q.region <= '0;
         err_q.addr    <= HostAddrW'({csr_part_i[rep_part].ring_base, {PageOffW{1'b0}}} +
                                     MemAddrW'({rep_line, {LineOffW{1'b0}}}));
       end else if (err_ready_i) begin

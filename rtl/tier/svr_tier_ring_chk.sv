@@ -7,45 +7,48 @@ module svr_tier_ring_chk
   import svr_pkg::*;
   import svr_tier_pkg::*;
 (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input logic                                  pop_valid_i,
-    input logic [  PartW-1:0]                    pop_part_i,
-    input logic [NumPart-1:0]                    pop_ready_o,
-    input logic                                  sweep_append_valid_i,
-    input logic                                  sweep_append_ready_o,
-    input svr_pgref_t                            sweep_append_i,
-    input logic [NumPart-1:0][ RingPosW-1:0]     size_q,
-    input logic [NumPart-1:0][ RingCntW-1:0]     cnt_q,
-    input logic [NumPart-1:0][ RingCntW-1:0]     dram_cnt_q,
-    input logic [NumPart-1:0][          5:0]     head_cnt_q,
-    input logic [NumPart-1:0][          1:0]     head_lines_q,
-    input logic [NumPart-1:0][          4:0]     tail_rd_q,
-    input logic [NumPart-1:0][          4:0]     tail_wr_q,
-    input logic [NumPart-1:0][          5:0]     tail_cnt_q,
-    input logic [NumPart-1:0]                    fill_busy_q,
-    input logic                                  err_valid_o,
-    input logic                                  err_ready_i,
-    input svr_err_t                              err_o
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input logic                                   pop_valid_i,
+    input logic       [  PartW-1:0]               pop_part_i,
+    input logic       [NumPart-1:0]               pop_ready_o,
+    input logic                                   sweep_append_valid_i,
+    input logic                                   sweep_append_ready_o,
+    input svr_pgref_t                             sweep_append_i,
+    input logic       [NumPart-1:0][RingPosW-1:0] size_q,
+    input logic       [NumPart-1:0][RingCntW-1:0] cnt_q,
+    input logic       [NumPart-1:0][RingCntW-1:0] dram_cnt_q,
+    input logic       [NumPart-1:0][         5:0] head_cnt_q,
+    input logic       [NumPart-1:0][         1:0] head_lines_q,
+    input logic       [NumPart-1:0][         4:0] tail_rd_q,
+    input logic       [NumPart-1:0][         4:0] tail_wr_q,
+    input logic       [NumPart-1:0][         5:0] tail_cnt_q,
+    input logic       [NumPart-1:0]               fill_busy_q,
+    input logic                                   err_valid_o,
+    input logic                                   err_ready_i,
+    input svr_err_t                               err_o
 );
 
   // ==========================================================================
   // Interfaces
   // ==========================================================================
   a_pop_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pop_valid_i |-> pop_ready_o[pop_part_i])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_valid_i |-> pop_ready_o[pop_part_i])
   else $fatal(1, "%m: a_pop_ready");
 
   a_sweep_append_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sweep_append_valid_i && !sweep_append_ready_o |=>
-      sweep_append_valid_i && $stable(sweep_append_i))
+      sweep_append_valid_i && $stable(
+      sweep_append_i
+  ))
   else $fatal(1, "%m: a_sweep_append_hold");
 
   a_err_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    err_valid_o && !err_ready_i |=> err_valid_o && $stable(err_o))
+    err_valid_o && !err_ready_i |=> err_valid_o && $stable(
+      err_o
+  ))
   else $fatal(1, "%m: a_err_hold");
 
   // ==========================================================================
@@ -53,8 +56,7 @@ module svr_tier_ring_chk
   // ==========================================================================
   for (genvar p = 0; p < NumPart; p++) begin : g_part
     a_within_size :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cnt_q[p] <= RingCntW'(size_q[p]))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cnt_q[p] <= RingCntW'(size_q[p]))
     else $fatal(1, "%m: a_within_size");
 
     // entries of a fill in flight are in neither part

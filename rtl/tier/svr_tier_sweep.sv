@@ -6,44 +6,44 @@ module svr_tier_sweep
   import svr_pkg::*;
   import svr_tier_pkg::*;
 (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  svr_region_t    [NumRegion-1:0]              csr_region_i,
-    input  svr_part_pool_t [  NumPart-1:0]              csr_part_i,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  svr_region_t    [NumRegion-1:0]                csr_region_i,
+    input  svr_part_pool_t [  NumPart-1:0]                csr_part_i,
     input  logic           [  NumPart-1:0][FrameCntW-1:0] alloc_used_frames_i,
-    input  logic           [  NumPart-1:0]              alloc_tier_freed_i,
-    input  logic           [  NumPart-1:0]              alloc_mdc_frame_valid_i,
-    input  logic           [  NumPart-1:0]              mdc_tier_force_i,
-    output logic           [  NumPart-1:0]              tier_mdc_lapfail_o,
-    input  logic           [  NumPart-1:0]              qos_tier_bg_ok_i,
+    input  logic           [  NumPart-1:0]                alloc_tier_freed_i,
+    input  logic           [  NumPart-1:0]                alloc_mdc_frame_valid_i,
+    input  logic           [  NumPart-1:0]                mdc_tier_force_i,
+    output logic           [  NumPart-1:0]                tier_mdc_lapfail_o,
+    input  logic           [  NumPart-1:0]                qos_tier_bg_ok_i,
     // ring
-    input  logic           [  NumPart-1:0]              ring_pop_ready_i,
+    input  logic           [  NumPart-1:0]                ring_pop_ready_i,
     input  logic           [  NumPart-1:0][ RingCntW-1:0] ring_count_i,
-    output logic                                        ring_pop_valid_o,
-    output logic           [    PartW-1:0]              ring_pop_part_o,
-    input  logic                                        ring_ent_valid_i,
-    input  svr_ring_ent_t                               ring_ent_i,
-    output logic                                        ring_append_valid_o,
-    input  logic                                        ring_append_ready_i,
-    output svr_pgref_t                                  ring_append_o,
+    output logic                                          ring_pop_valid_o,
+    output logic           [    PartW-1:0]                ring_pop_part_o,
+    input  logic                                          ring_ent_valid_i,
+    input  svr_ring_ent_t                                 ring_ent_i,
+    output logic                                          ring_append_valid_o,
+    input  logic                                          ring_append_ready_i,
+    output svr_pgref_t                                    ring_append_o,
     // look-ups in svr_mdc
-    output logic                                        age_valid_o,
-    input  logic                                        age_ready_i,
-    output svr_eop_t                                    age_op_o,
-    input  logic                                        mdc_eng_rsp_valid_i,
+    output logic                                          age_valid_o,
+    input  logic                                          age_ready_i,
+    output svr_eop_t                                      age_op_o,
+    input  logic                                          mdc_eng_rsp_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the look-up needs only the status
-    input  svr_ersp_t                                   mdc_eng_rsp_i,
+    input  svr_ersp_t                                     mdc_eng_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // demotions
-    output logic                                        demote_valid_o,
-    input  logic                                        demote_ready_i,
-    output svr_pgref_t                                  demote_o,
-    output logic           [ MemLineW-1:0]              demote_line_o,
-    input  logic                                        done_valid_i,
+    output logic                                          demote_valid_o,
+    input  logic                                          demote_ready_i,
+    output svr_pgref_t                                    demote_o,
+    output logic           [ MemLineW-1:0]                demote_line_o,
+    input  logic                                          done_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the page is the sweep's own
-    input  svr_mvdone_t                                 done_i,
+    input  svr_mvdone_t                                   done_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic           [NumRegion-1:0]              busy_region_o
+    output logic           [NumRegion-1:0]                busy_region_o
 );
 
   // ==========================================================================
@@ -123,11 +123,11 @@ module svr_tier_sweep
   logic dem_back;
   svr_pgref_t ent_pg;
 
-  assign region        = csr_region_i[ent_q.region];
+  assign region = csr_region_i[ent_q.region];
   assign region_tiered = region.en && region.mode == ModeTiered;
   assign rsp_fire      = mdc_eng_rsp_valid_i && mdc_eng_rsp_i.eng == EngW'(EngTier) &&
                          mdc_eng_rsp_i.op == LopAge;
-  assign ent_pg        = '{part: part_q, region: ent_q.region, page: ent_q.page};
+  assign ent_pg = '{part: part_q, region: ent_q.region, page: ent_q.page};
 
   always_comb begin
     act_done = 1'b0;
@@ -166,15 +166,15 @@ module svr_tier_sweep
           if (!ent_q.valid || !region_tiered) begin
             state_q <= SweepIdle;
           end else begin
-            state_q          <= SweepAge;
-            op_q             <= '0;
-            op_q.op          <= LopAge;
-            op_q.eng         <= EngW'(EngTier);
-            op_q.force_age   <= force_age_q;
-            op_q.part        <= part_q;
-            op_q.region      <= ent_q.region;
-            op_q.page        <= ent_q.page;
-            op_q.desc_line   <= {region.desc_base, {LineIdxW{1'b0}}} + MemLineW'(ent_q.page);
+            state_q        <= SweepAge;
+            op_q           <= '0;
+            op_q.op        <= LopAge;
+            op_q.eng       <= EngW'(EngTier);
+            op_q.force_age <= force_age_q;
+            op_q.part      <= part_q;
+            op_q.region    <= ent_q.region;
+            op_q.page      <= ent_q.page;
+            op_q.desc_line <= {region.desc_base, {LineIdxW{1'b0}}} + MemLineW'(ent_q.page);
           end
         end
         SweepAge: begin
@@ -225,13 +225,13 @@ module svr_tier_sweep
 
   // One of the two is offered at a time, and kept until the ring takes it
   assign ring_append_valid_o = keep_valid_q || dem_q == DemBack;
-  assign ring_append_o       = keep_valid_q ? keep_q : dem_pg_q;
+  assign ring_append_o = keep_valid_q ? keep_q : dem_pg_q;
 
   // ==========================================================================
   // Demotion: one at a time, held until the engine reports it done
   // ==========================================================================
   assign dem_commit = done_valid_i && done_i.kind == MoveDemote && done_i.status == MvCommitted;
-  assign dem_back   = done_valid_i && done_i.kind == MoveDemote && done_i.status != MvCommitted;
+  assign dem_back = done_valid_i && done_i.kind == MoveDemote && done_i.status != MvCommitted;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -288,8 +288,8 @@ module svr_tier_sweep
 
     assign look_here = state_q != SweepIdle && part_q == PartW'(p);
     assign keep_here = keep_valid_q && keep_q.part == PartW'(p);
-    assign dem_here  = dem_q != DemIdle && dem_pg_q.part == PartW'(p);
-    assign held[p]   = 3'(look_here) + 3'(keep_here) + 3'(dem_here);
+    assign dem_here = dem_q != DemIdle && dem_pg_q.part == PartW'(p);
+    assign held[p] = 3'(look_here) + 3'(keep_here) + 3'(dem_here);
     assign outstanding[p] = look_here || keep_here || dem_here;
 
     // A frame counts as freed as soon as its free is certain: the page was
@@ -297,7 +297,7 @@ module svr_tier_sweep
     // frame is pending.
     assign freed_now = (state_q == SweepAct && status_q == EngFreed && part_q == PartW'(p)) ||
                        (dem_commit && dem_pg_q.part == PartW'(p));
-    assign start     = force_q[p] && !lap_active_q[p];
+    assign start = force_q[p] && !lap_active_q[p];
     assign lap_end[p] = lap_active_q[p] && !outstanding[p] &&
                         (lap_left_q[p] == '0 || ring_count_i[p] == '0);
 

@@ -1,0 +1,311 @@
+===========================
+svr_tier Microarchitecture
+===========================
+
+1 Design
+========
+
+``svr_tier`` demotes cold uncompressed pages and promotes hot compressed
+ones. It holds one sweep ring per partition, a clock sweep that looks ring
+entries up in ``svr_mdc``, a promotion queue and the tier copy engine
+(``svr_copy`` with ``Eng = EngTier``). Two valid/ready muxes put the sweep's
+look-ups and the engine's operations on the one ``tier_mdc`` port, and the
+ring's DRAM traffic and the engine's destination writes on client lane 3 of
+``svr_msch``. The unit is split as follows.
+
+==================  ==========================================================
+Module              Contents
+==================  ==========================================================
+``svr_tier``        top level, engine commands, error merge, region busy
+``svr_tier_ring``   ring state of 16 partitions, head and tail buffers,
+                    fill and spill requests
+``svr_tier_sweep``  watermarks, force and laps, look-up, append again,
+                    demotion requests
+``svr_tier_promo``  promotion queue
+``svr_tier_arb2``   two-way alternating valid/ready mux
+``svr_tier_pkg``    ring entry, sizes, sweep states
+==================  ==========================================================
+
+2 Ports
+=======
+
+The ports are those of the tiered-mode contract, in the following table.
+Every valid and ready output is low in reset.
+
+==============================  ===  ===================================  ===========================================
+Port                            Dir  Type                                 Use
+==============================  ===  ===================================  ===========================================
+``csr_tier_region_i``           in   ``svr_region_t [NumRegion]``         descriptor base, tiered check
+``csr_tier_pool_i``             in   ``svr_pool_cfg_t``                   not used (moves size from descriptors)
+``csr_tier_part_i``             in   ``svr_part_pool_t [NumPart]``        ring base and size, watermarks
+``alloc_used_frames_i``         in   ``logic [NumPart][FrameCntW]``       frames charged to each partition
+``alloc_tier_freed_i``          in   ``logic [NumPart]``                  pulse, frame freed to p
+``alloc_mdc_frame_valid_i``     in   ``logic [NumPart]``                  growth frame offered to p
+``mdc_tier_append_valid_i``     in   ``logic``                            valid only
+``mdc_tier_append_i``           in   ``svr_pgref_t``                      page to append to its owner's ring
+``tier_mdc_append_ok_o``        out  ``logic [NumPart]``                  ring of p takes an append this cycle
+``mdc_tier_promote_valid_i``    in   ``logic``                            valid only
+``mdc_tier_promote_i``          in   ``svr_pgref_t``                      promotion candidate
+``mdc_tier_force_i``            in   ``logic [NumPart]``                  pulse, write of p NACKed for a frame
+``tier_mdc_lapfail_o``          out  ``logic [NumPart]``                  level, see section 5
+``tier_mdc_valid_o``            out  ``logic``                            engine op or LopAge
+``tier_mdc_ready_i``            in   ``logic``
+``tier_mdc_op_o``               out  ``svr_eop_t``
+``tier_mdc_stage_o``            out  ``svr_desc_t``                       engine's staged descriptor
+``mdc_eng_rsp_valid_i``         in   ``logic``                            valid only, broadcast
+``mdc_eng_rsp_i``               in   ``svr_ersp_t``                       LopAge answers go to the sweep
+``ldec_eng_rd_valid_i``         in   ``logic``                            to the engine
+``ldec_eng_rd_i``               in   ``svr_crd_t``
+``ldec_eng_mark_valid_i``       in   ``logic``                            to the engine
+``ldec_eng_mark_i``             in   ``logic [EngW]``
+``tier_alloc_req_valid_o``      out  ``logic``                            engine allocation
+``tier_alloc_req_ready_i``      in   ``logic``
+``tier_alloc_req_o``            out  ``svr_areq_t``
+``alloc_tier_rsp_valid_i``      in   ``logic``
+``alloc_tier_rsp_i``            in   ``svr_arsp_t``
+``tier_alloc_free_valid_o``     out  ``logic``                            engine free
+``tier_alloc_free_ready_i``     in   ``logic``
+``tier_alloc_free_o``           out  ``svr_free_t``
+``tier_hif_fence_req_o``        out  ``logic``                            engine read fence
+``hif_tier_fence_done_i``       in   ``logic``
+``qos_tier_bg_ok_i``            in   ``logic [NumPart]``                  background bucket of p holds a move
+``tier_qos_start_valid_o``      out  ``logic``                            engine start
+``tier_qos_start_part_o``       out  ``logic [PartW]``
+``tier_msch_valid_o``           out  ``logic``                            client lane 3
+``tier_msch_ready_i``           in   ``logic``
+``tier_msch_req_o``             out  ``svr_dreq_t``                       ``{SrcRing, {spill, p}}`` or ``{SrcTier, beat}``
+``tier_msch_wdata_o``           out  ``svr_wdata_t``
+``msch_rd_valid_i``             in   ``logic``                            ring fills
+``msch_rd_i``                   in   ``svr_drd_t``
+``msch_wr_valid_i``             in   ``logic``                            ring spills and engine writes
+``msch_wr_i``                   in   ``svr_dwr_t``
+``tier_csr_err_valid_o``        out  ``logic``                            valid only
+``tier_csr_err_o``              out  ``svr_err_t``                        ErrRing, or the engine's ErrCopy
+``tier_csr_busy_o``             out  ``logic [NumRegion]``                region with a move or a popped entry
+==============================  ===  ===================================  ===========================================
+
+3 Sweep Rings
+=============
+
+3.1 Layout and pointers
+-----------------------
+
+Ring p is ``ring_size`` 32-bit entries at DRAM byte ``ring_base`` · 4096.
+Entry i is at + 4 i and holds the page index in bits 24:0, the region in
+bits 28:25 and a valid bit in bit 31. Every position advances by compare and
+reset at ``ring_size``, with no modulo. A ring line is the 16 entries of one
+64-byte DRAM line, and the last line of a ring whose size is not a multiple
+of 16 is short.
+
+Each partition keeps the registers of the following table in flops.
+
+=================  ==========================================================
+Register           Meaning
+=================  ==========================================================
+head position      next entry to pop
+tail position      next entry to append
+spill position     oldest entry still in the tail buffer
+fill position      next entry to read from DRAM
+count              entries in the ring
+DRAM count         entries between fill and spill position
+head count         entries arrived in the head buffer and not popped
+tail read, write   indices of the tail buffer, and its count
+=================  ==========================================================
+
+The count equals head count plus DRAM count plus tail count, plus the
+entries of a fill in flight. A checker asserts this and that the count never
+passes ``ring_size``.
+
+3.2 On-chip ends
+----------------
+
+The tail buffer holds RingTopLines (2) lines, 32 entries, as a circular
+buffer. The head buffer holds two line slots, each filled from one DRAM line.
+Both are 16 banks of ``svr_ram_1r1w`` (32 words of 32 bits, one word per
+partition and line), so an append or a pop touches one bank and a fill or a
+spill moves a whole line in one access. The tail buffer is circular rather
+than line aligned because a ring of 17 to 32 entries spans three line
+segments, which two line slots cannot hold without a spill.
+
+``tier_mdc_append_ok_o[p]`` is high when the tail buffer of p has a free
+entry and the count is below ``ring_size``. It depends on flops only. An
+append from ``svr_mdc`` is always taken when it is valid. The sweep appends
+again only in a cycle without an append from ``svr_mdc``, so one append
+happens per cycle.
+
+A pop takes the head buffer while it holds entries. When head buffer and
+DRAM are both empty and no fill is in flight, the whole ring is in the tail
+buffer and the pop takes it from there, with no DRAM access.
+
+3.3 Fill and spill
+------------------
+
+A spill writes the tail entries from the spill position to the end of their
+DRAM line, with strobes on those entries only. It is issued once all of
+these entries are in the tail buffer. While the ring is popped from the tail
+(head and DRAM empty), it is issued only when the tail buffer is full, so a
+ring of up to 31 entries stays on chip. A fill reads the line at the fill
+position into the next free head slot when the DRAM count is non-zero. After
+the first spill the spill position is line aligned, so a fill always reads
+to the end of a line. Each partition has at most one fill and one spill in
+flight, and a fill of the line that a spill in flight is writing waits for
+that spill's answer. Spills and fills of all partitions are picked round
+robin (``svr_rr_arb``), the two kinds alternate, and one request is prepared
+at a time. The request carries priority ``PrioBg`` and the partition, and its
+context carries the line, the first and last entry, the head slot and a
+bad-line flag, so the answer needs no per-request state.
+
+3.4 Errors
+----------
+
+A fill answered with an error marks its head slot bad. A pop from a bad slot
+returns an invalid entry, which the sweep drops. A spill answered with an
+error records the position of the lost line, and the later fill of that
+line is marked bad in the same way, so entries of the lost line are not
+taken from whatever DRAM holds. Both log ErrRing with the DRAM byte address
+of the line and the partition. One failed spill per partition is remembered.
+A second failed spill of the same partition before the first line is read
+back is logged, but its entries come back as the DRAM content.
+
+4 Sweep
+=======
+
+4.1 Watermarks
+--------------
+
+The sweep of p is wanted while ``alloc_used_frames_i[p]`` is above
+``frame_high``, until it is at or below ``frame_low``, or while p is forced
+(section 5). A round-robin arbiter picks among partitions that are wanted,
+have an entry to pop, have background tokens and are not holding at the end
+of a forced lap.
+
+4.2 Look-up
+-----------
+
+``svr_mdc`` answers LopAge with no tag and may answer out of order after a
+miss, so exactly one look-up is in flight. Its steps are pop, region check
+and descriptor line (``desc_base`` · 64 + page), LopAge on ``tier_mdc``
+(``force_age`` while p is forced), answer and action. An invalid entry, or an
+entry of a region that is no longer enabled and tiered, is dropped without a
+look-up. The actions on the answer are given in the following table.
+
+=============  ==============================================================
+Answer         Action
+=============  ==============================================================
+EngFreed       dropped, counts as a frame freed for the lap
+EngStale       dropped
+EngKeep        appended again
+EngDemote      held as the one demotion of the sweep until the engine is free
+other          appended again
+=============  ==============================================================
+
+The sweep holds one demotion at a time and keeps popping while the engine
+moves it. Its engine results are MvCommitted (dropped, counts as freed for
+the lap) and MvSkipped, MvNoSpace, MvAborted or MvBusy (appended again).
+A page that is appended again sits behind every entry of the current lap, so
+a demotion that did not commit is retried in the next lap.
+
+5 Forced Sweep and Laps
+=======================
+
+A pulse on ``mdc_tier_force_i[p]`` starts a forced episode when p is not
+forced. In the next cycle a lap begins with a count of the ring's entries
+plus the entries of p still in the sweep (look-up, append again, demotion).
+Every pop of p decrements it, and p is not popped beyond it. The lap ends
+when the count is zero, or the ring is empty, and no work of p is in the
+sweep. A demotion begun in the lap therefore ends, by commit or abort,
+before the lap does. A demotion that commits, or a look-up answered
+EngFreed, counts as a freed frame at once, because the frame's deferred free
+is then pending.
+
+At the end of the lap the force ends. When no frame was freed during the lap
+and ``alloc_mdc_frame_valid_i[p]`` is low, ``tier_mdc_lapfail_o[p]`` is
+set. It is cleared when a frame is freed to p (``alloc_tier_freed_i``) or a
+growth frame is offered, and the output is masked by
+``alloc_mdc_frame_valid_i``. A frame freed to p during the lap ends the
+episode with no lapfail. A further force while a lap runs does not restart
+it. Retries of a parked write raise the force again, and a restart on each
+of them would never let a long lap end. A write that parks while a forced
+lap is running is therefore judged by that lap.
+
+6 Promotion Queue and Engine Commands
+=====================================
+
+The promotion queue holds PromoDepth (4) pages. A page equal to a queued
+one, to the command waiting for the engine or to the move the engine is
+running is dropped, and so is any page when the queue is full. A queue head
+whose region is no longer enabled and tiered is dropped.
+
+One command register feeds the engine. A demotion is offered when its
+partition has background tokens, and so is the queue head. When both are
+offered they take turns, so neither starves. The command carries the
+descriptor line, and ``hold`` is set when the page is the last one whose
+move ended MvAborted or MvNoSpace. A promotion that ends without a commit is
+not retried: ``svr_mdc`` raises the page again when it is accessed while
+hot. The queue head waits while its partition has no background tokens.
+
+7 Shared Ports
+==============
+
+``tier_mdc`` carries the engine's operations and the sweep's LopAge. Lane 3
+carries the engine's destination writes and the ring's fills and spills.
+Each is an ``svr_tier_arb2`` mux that alternates between its two inputs when
+both are valid and keeps its grant while the output is valid and not taken.
+Answers on ``mdc_eng_rsp`` with ``op = LopAge`` go to the sweep and the
+others to the engine. Answers on the lane with source SrcRing go to the ring
+and those with source SrcTier to the engine. An engine error report goes to
+``tier_csr_err_o`` at once, and a ring report waits for a cycle without one.
+
+``tier_csr_busy_o[n]`` is high while the sweep holds an entry of region n
+(in the one cycle in which a popped entry is read, every region counts as
+busy), while a command of region n waits for the engine, and while the
+engine reports region n.
+
+8 Verification
+==============
+
+The unit testbench (``dv/tier``) contains a descriptor model that answers
+LopAge and the engine operations as ``svr_mdc`` does, with copy reads and
+write markers, a DRAM model on lane 3 with random latency, backpressure and
+fill or spill error injection, a frame-accounting model of ``svr_alloc`` and
+a behavioural copy engine. A reference queue per ring is filled from every
+append seen at the ring (from ``svr_mdc`` and from the sweep) with its
+position computed independently, and every LopAge is checked against it.
+Entries of a failed line are removed from the reference. Every test ends by
+popping every ring empty. A lap reference checks each rise of lapfail
+against the forced look-ups since the force. The tests are given in the
+following table.
+
+==============================  ==============================================================
+Test                            Checks
+==============================  ==============================================================
+``tier_ring_basic``             400 appends over four rings with spills and fills, popped in order
+``tier_ring_onchip``            a 24-entry ring of 20 pages recirculates with no DRAM access
+``tier_ring_wrap``              2,500 look-ups over rings of 16, 33, 50 and 77 entries that wrap
+``tier_sweep_watermark``        sweep from above high until low, stop, restart
+``tier_age_demote``             hotness aged once per lap, then demotion with the right line
+``tier_stale``                  stale entries dropped once, ring bits cleared, not demoted
+``tier_zero_free``              clear and rewrite 400 times on an 8-entry ring, frames freed
+``tier_force_lap``              lapfail only after a full lap with nothing freed, cleared by a
+                                freed frame, not set when a demotion frees a frame, when a frame
+                                is offered, or when a frame is freed during the lap
+``tier_promo_dup``              order, duplicates queued and in flight, full queue, no space, hold
+``tier_ring_err``               fill and spill errors logged with their line, lost entries skipped
+``tier_random``                 16 partitions, all of the above at random, fixed seed
+``tier_random_asap7``           ``tier_random`` with the RAM wrappers tiled from the macro models
+``tier_engine_*``               seven of the tests with the copy engine of ``rtl/move``
+==============================  ==============================================================
+
+Every test passes. The ``tier_engine_*`` targets are defined while
+``rtl/svr_move.f`` exists.
+
+9 Limits
+========
+
+* One LopAge is in flight, so the sweep handles one entry per look-up round
+  trip. The answer carries no tag that would allow more.
+* The sweep appends again only in cycles without an append from
+  ``svr_mdc``.
+* A ring's base and size may be changed only while the ring is empty.
+* The promotion queue head blocks the queue while its partition has no
+  background tokens.
