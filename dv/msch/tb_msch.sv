@@ -7,10 +7,22 @@ module tb_msch;
   import svr_pkg::*;
 
   localparam int unsigned Watchdog  = 200000;
-  localparam int unsigned NumClient = 2;
+  localparam int unsigned NumClient = 5;
   localparam int unsigned Host      = 0;
   localparam int unsigned Mdc       = 1;
+  localparam int unsigned Alloc     = 2;
+  localparam int unsigned Tier      = 3;
+  localparam int unsigned Rpk       = 4;
   localparam int unsigned HalfBytes = MemStrbW / 2;
+  localparam int unsigned CtxSeqLsb = 12;       // ctx bits below hold the read context
+
+  // entries of each client, reads and writes
+  localparam int unsigned RdEntries[NumClient] = '{
+      RdqHostMax, RdqMdcNum, RdqAllocNum, RdqTierNum, RdqRpkNum
+  };
+  localparam int unsigned WrEntries[NumClient] = '{
+      WrqHostMax, WrqMdcNum, WrqAllocNum, WrqTierNum, WrqRpkNum
+  };
 
   typedef logic [MemDataW-1:0] line_t;
 
@@ -37,6 +49,7 @@ module tb_msch;
   logic                          beat_write;
   logic                          beat_narrow;
   logic          [PartW-1:0]     beat_part;
+  svr_prio_e                     beat_prio;
 
   logic                  awvalid;
   logic                  awready;
@@ -83,6 +96,18 @@ module tb_msch;
     .mdc_msch_ready_o        (cl_ready[Mdc]),
     .mdc_msch_req_i          (cl_req[Mdc]),
     .mdc_msch_wdata_i        (cl_wdata[Mdc]),
+    .alloc_msch_valid_i      (cl_valid[Alloc]),
+    .alloc_msch_ready_o      (cl_ready[Alloc]),
+    .alloc_msch_req_i        (cl_req[Alloc]),
+    .alloc_msch_wdata_i      (cl_wdata[Alloc]),
+    .tier_msch_valid_i       (cl_valid[Tier]),
+    .tier_msch_ready_o       (cl_ready[Tier]),
+    .tier_msch_req_i         (cl_req[Tier]),
+    .tier_msch_wdata_i       (cl_wdata[Tier]),
+    .rpk_msch_valid_i        (cl_valid[Rpk]),
+    .rpk_msch_ready_o        (cl_ready[Rpk]),
+    .rpk_msch_req_i          (cl_req[Rpk]),
+    .rpk_msch_wdata_i        (cl_wdata[Rpk]),
     .msch_rd_valid_o         (rd_valid),
     .msch_rd_o               (rd),
     .msch_wr_valid_o         (wr_valid),
@@ -94,6 +119,7 @@ module tb_msch;
     .msch_csr_beat_write_o   (beat_write),
     .msch_csr_beat_narrow_o  (beat_narrow),
     .msch_csr_beat_part_o    (beat_part),
+    .msch_csr_beat_prio_o    (beat_prio),
     .m_awvalid_o             (awvalid),
     .m_awready_i             (awready),
     .m_awid_o                (awid),
@@ -201,7 +227,6 @@ module tb_msch;
   int     rd_err_left[longint];
   int     wr_err_left[longint];
   bit     wr_err_line[longint];
-  int unsigned last_resp_seq[longint];
   int unsigned seq;
   int     credits;
   longint max_latency;
@@ -239,6 +264,10 @@ module tb_msch;
   longint unissued_since[longint];
   int     run_starved;         // runs past the cap while another row of the bank waited
   longint fcfs_accesses;
+
+  function automatic int unsigned key_of(logic [CtxW-1:0] ctx);
+    return int'(ctx >> CtxSeqLsb);
+  endfunction
 
   function automatic void fail(string reason);
     $display("TEST FAILED: %s: %s", test_name, reason);
@@ -292,10 +321,22 @@ module tb_msch;
     item.req.addr   = MemAddrW'(line << LineOffW);
     item.req.prio   = prio;
     item.req.part   = PartW'($urandom_range(0, NumPart - 1));
-    if (client == Host) begin
-      item.req.tag.src = write ? SrcHostWr : ($urandom_range(0, 9) == 0 ? SrcMerge : SrcHostRd);
-    end
-    else item.req.tag.src = write ? SrcMdcWb : SrcMdcFill;
+    unique case (client)
+      Host: begin
+        if (write) item.req.tag.src = SrcHostWr;
+        else begin
+          unique case ($urandom_range(0, 9))
+            0:       item.req.tag.src = SrcMerge;
+            1:       item.req.tag.src = SrcCopyRd;
+            default: item.req.tag.src = SrcHostRd;
+          endcase
+        end
+      end
+      Mdc:     item.req.tag.src = write ? SrcMdcWb : SrcMdcFill;
+      Alloc:   item.req.tag.src = SrcAlloc;
+      Tier:    item.req.tag.src = !write || $urandom_range(0, 1) == 0 ? SrcRing : SrcTier;
+      default: item.req.tag.src = SrcRpk;
+    endcase
     for (int w = 0; w < MemDataW / 32; w++) item.wdata.data[32*w+:32] = $urandom;
     unique case (strb_mode)
       0:       item.wdata.strb = '1;
@@ -354,8 +395,8 @@ module tb_msch;
       $display("%0d: accept ctx %0h client %0d write %0b narrow %0b strb %h exp %h", cycle, req.ctx,
                client, req.write, req.narrow, wd.strb, value[63:0]);
     end
-    open_req[req.ctx] = entry;
-    accepted_seq[req.ctx] = 1'b1;
+    open_req[key_of(req.ctx)] = entry;
+    accepted_seq[key_of(req.ctx)] = 1'b1;
     open_cnt[client][req.write]++;
 
     // FCFS row hits on the same stimulus
@@ -378,8 +419,11 @@ module tb_msch;
   function automatic void on_read_return();
     open_t  entry;
     longint line;
-    if (!open_req.exists(rd.ctx)) fail($sformatf("read return with unknown ctx %0h", rd.ctx));
-    entry = open_req[rd.ctx];
+    if (!open_req.exists(key_of(rd.ctx))) begin
+      fail($sformatf("read return with unknown ctx %0h", rd.ctx));
+    end
+    entry = open_req[key_of(rd.ctx)];
+    if (rd.ctx != entry.req.ctx) fail($sformatf("read ctx %0h returned changed", rd.ctx));
     line  = line_of(entry.req);
     if (line == trace_line) $display("%0d: return ctx %0h data %h", cycle, rd.ctx, rd.data[63:0]);
     if (entry.req.write) fail($sformatf("read return for write ctx %0h", rd.ctx));
@@ -398,15 +442,18 @@ module tb_msch;
     if (!ar_to_line.exists(line) || ar_to_line[line] == 0) forwarded++;
     check_latency(entry, "read");
     open_cnt[entry.client][0]--;
-    open_req.delete(rd.ctx);
+    open_req.delete(key_of(rd.ctx));
     reads_done++;
   endfunction
 
   function automatic void on_write_resp();
     open_t  entry;
     longint line;
-    if (!open_req.exists(wr.ctx)) fail($sformatf("write response with unknown ctx %0h", wr.ctx));
-    entry = open_req[wr.ctx];
+    if (!open_req.exists(key_of(wr.ctx))) begin
+      fail($sformatf("write response with unknown ctx %0h", wr.ctx));
+    end
+    entry = open_req[key_of(wr.ctx)];
+    if (wr.ctx != entry.req.ctx) fail($sformatf("write ctx %0h returned changed", wr.ctx));
     line  = line_of(entry.req);
     if (line == trace_line) $display("%0d: write resp ctx %0h", cycle, wr.ctx);
     if (!entry.req.write) fail($sformatf("write response for read ctx %0h", wr.ctx));
@@ -416,24 +463,13 @@ module tb_msch;
     end
     check_latency(entry, "write");
     open_cnt[entry.client][1]--;
-    if (entry.client == Host) last_resp_seq[line] = wr.ctx;
-    open_req.delete(wr.ctx);
+    open_req.delete(key_of(wr.ctx));
     writes_done++;
   endfunction
 
-  // A host write answered by no response was merged into a newer one, which
-  // must have been answered.
+  // every accepted request is answered exactly once
   function automatic int unanswered();
-    int count = 0;
-    foreach (open_req[key]) begin
-      longint line = line_of(open_req[key].req);
-      if (open_req[key].req.write && open_req[key].client == Host && last_resp_seq.exists(line)
-          && last_resp_seq[line] > key) begin
-        continue;
-      end
-      count++;
-    end
-    return count;
+    return open_req.size();
   endfunction
 
   // ==========================================================================
@@ -480,6 +516,7 @@ module tb_msch;
       end
       if (arvalid && arready) begin
         longint ar_line;
+        bit     ar_aged;
         ar_line = longint'(araddr) >> LineOffW;
         if (run_len[bank_of(ar_line)] > 0 && run_row[bank_of(ar_line)] == row_of(ar_line)) begin
           run_len[bank_of(ar_line)]++;
@@ -487,8 +524,11 @@ module tb_msch;
           run_len[bank_of(ar_line)]   = 1;
           run_start[bank_of(ar_line)] = cycle;
         end
+        // a read past the age limit is served first and may extend a run
+        ar_aged = unissued.exists(ar_line) && unissued[ar_line] > 0
+            && cycle - unissued_since[ar_line] > longint'(cfg.age_max);
         if (unissued.exists(ar_line) && unissued[ar_line] > 0) unissued[ar_line]--;
-        if (run_len[bank_of(ar_line)] > int'(cfg.run_max) + 3) begin
+        if (run_len[bank_of(ar_line)] > int'(cfg.run_max) && !ar_aged) begin
           foreach (unissued[other]) begin
             if (unissued[other] > 0 && bank_of(other) == bank_of(ar_line)
                 && row_of(other) != row_of(ar_line)
@@ -550,7 +590,7 @@ module tb_msch;
   // ==========================================================================
   function automatic void add(int client, item_t item);
     seq++;
-    item.req.ctx     = seq;
+    item.req.ctx     = CtxW'(seq << CtxSeqLsb) | item.req.ctx;
     item.req.tag.idx = TrkW'(seq);
     push(client, item);
   endfunction
@@ -559,24 +599,40 @@ module tb_msch;
     return svr_prio_e'($urandom_range(0, 2));
   endfunction
 
-  // mixed traffic over a small set of lines so that requests meet
+  // mixed traffic of every lane over a small set of lines so that requests meet
+  function automatic int rand_client();
+    int draw = $urandom_range(0, 15);
+    if (draw < 8) return Host;
+    if (draw < 11) return Mdc;
+    if (draw < 13) return Tier;
+    if (draw < 14) return Alloc;
+    return Rpk;
+  endfunction
+
   task automatic gen_random(int count, int lines);
     for (int i = 0; i < count; i++) begin
       longint line = make_line($urandom_range(0, 3), $urandom_range(0, 3),
                                $urandom_range(0, lines - 1));
-      int     client = $urandom_range(0, 3) == 0 ? Mdc : Host;
-      bit     write = $urandom_range(0, 99) < 40;
+      int     client = rand_client();
+      bit     write = client == Rpk || $urandom_range(0, 99) < 40;
       bit     narrow = client == Host && $urandom_range(0, 3) == 0;
       add(client, make_item(client, write, narrow, line, rand_prio(),
-                            client == Mdc ? 0 : $urandom_range(0, 2)));
+                            client == Host ? $urandom_range(0, 2) : $urandom_range(0, 3) == 0));
     end
   endtask
+
+  function automatic bit stim_empty();
+    for (int c = 0; c < NumClient; c++) begin
+      if (stim[c].size() != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   task automatic wait_idle(int limit);
     int idle = 0;
     for (int i = 0; i < limit; i++) begin
       @(posedge clk);
-      if (stim[Host].size() == 0 && stim[Mdc].size() == 0 && cl_valid == '0
+      if (stim_empty() && cl_valid == '0
           && unanswered() == 0 && u_ddr.outstanding() == 0 && credits == WrqHostMax) begin
         idle++;
         if (idle > 20) return;
@@ -597,8 +653,8 @@ module tb_msch;
                open_req[key].client, open_req[key].req.write, line_of(open_req[key].req),
                open_req[key].accepted);
     end
-    fail($sformatf("not idle after %0d cycles: %0d open, %0d credits, %0d/%0d queued", limit,
-                   unanswered(), credits, stim[Host].size(), stim[Mdc].size()));
+    fail($sformatf("not idle after %0d cycles: %0d open, %0d credits, %0d host queued", limit,
+                   unanswered(), credits, stim[Host].size()));
   endtask
 
   // every written line in DRAM matches the reference image
@@ -633,7 +689,7 @@ module tb_msch;
     first_aw_cycle        = -1;
     first_ar_cycle        = -1;
     pending_max_before_aw = 0;
-    offer_pct             = '{100, 100};
+    offer_pct             = '{100, 100, 100, 100, 100};
     latency               = 80;
     conflict              = 20;
     ready_k               = 1;

@@ -8,20 +8,20 @@
   bit  host_rd_stalled;
   bit  mdc_taken_while_host_full;
 
+  // A lane is refused only when the entries of its own range are all held
   always @(posedge clk) begin
     if (rst_n) begin
       if (cl_valid[Host] && !cl_ready[Host]) begin
         if (cl_req[Host].write) fail("host write refused");
-        if (open_cnt[Host][0] < int'(RdqHostMax)) begin
-          fail($sformatf("host read refused with %0d host reads open", open_cnt[Host][0]));
-        end
         host_rd_stalled = 1'b1;
       end
-      if (cl_valid[Mdc] && !cl_ready[Mdc]) begin
-        if (cl_req[Mdc].write ? open_cnt[Mdc][1] < int'(WrqDepth - WrqHostMax)
-                              : open_cnt[Mdc][0] < int'(RdqDepth - RdqHostMax)) begin
-          fail($sformatf("mdc request refused with %0d reads and %0d writes open",
-                         open_cnt[Mdc][0], open_cnt[Mdc][1]));
+      for (int c = 0; c < NumClient; c++) begin
+        if (cl_valid[c] && !cl_ready[c]) begin
+          if (cl_req[c].write ? open_cnt[c][1] < int'(WrEntries[c])
+                              : open_cnt[c][0] < int'(RdEntries[c])) begin
+            fail($sformatf("client %0d request refused with %0d reads and %0d writes open", c,
+                           open_cnt[c][0], open_cnt[c][1]));
+          end
         end
       end
       if (cl_valid[Mdc] && cl_ready[Mdc] && open_cnt[Host][0] >= int'(RdqHostMax)) begin
@@ -121,6 +121,7 @@
     item_t  w2;
     int     w2_ctx;
     int     w1_ctx;
+    longint w1_resp_cycle;
 
     u_ddr.set_ready(100, 100, 40);
     ready_k = 3;
@@ -141,14 +142,21 @@
     background_reads(20, 40);
     add(Host, make_item(Host, 1'b0, 1'b0, m1, PrioShare, 0));
     background_reads(200, 60);
+    w1_resp_cycle = -1;
+    fork
+      begin
+        while (!accepted_seq.exists(w1_ctx) || open_req.exists(w1_ctx)) @(posedge clk);
+        w1_resp_cycle = cycle;
+      end
+    join_none
     wait_idle(20000);
     check_image();
     if (!aw_to_line.exists(m1) || aw_to_line[m1] != 1) fail("two queued host writes did not merge");
     if (!aw_to_line.exists(m2) || aw_to_line[m2] != 2) fail("mdc writes must not merge");
     if (!aw_to_line.exists(m3) || aw_to_line[m3] != 2) fail("a write merged across a read");
     if (ar_to_line.exists(m1)) fail("read of the merged full line went to DRAM");
-    if (!open_req.exists(w1_ctx) || open_req.exists(w2_ctx)) begin
-      fail("the merged write must answer with the newer tag only");
+    if (w1_resp_cycle < 0 || w1_resp_cycle > first_aw_cycle) begin
+      fail("the older write of a merge was not answered at the merge");
     end
     if (credit_cycle.size() == 0 || credit_cycle[0] > first_aw_cycle + 2) begin
       fail("credit of the merged write did not return at once");
@@ -231,9 +239,8 @@
     $display("%s: longest run %0d, %0d of %0d reads past run_max %0d, %0d starved another row",
              test_name, run_max_seen, run_over, ar_count, cfg.run_max, run_starved);
     if (dut_rate < fcfs_rate + 0.10) fail("runs do not raise the row-hit fraction");
-    // the cap reaches the select three launches late
     if (run_starved != 0) begin
-      fail($sformatf("%0d reads extended a run past run_max + 3 while another row waited",
+      fail($sformatf("%0d reads extended a run past run_max while another row waited",
                      run_starved));
     end
     report("runs");
@@ -333,7 +340,7 @@
     for (int i = 0; i < 60; i++) begin
       add(Mdc, make_item(Mdc, i % 3 == 0, 1'b0, make_line(7, 3, i), PrioShare, 0));
     end
-    offer_pct = '{100, 30};
+    offer_pct = '{100, 30, 100, 100, 100};
     wait_idle(60000);
     check_image();
     if (!host_rd_stalled) fail("host reads never filled their entries");
@@ -382,8 +389,7 @@
     if (open_req.size() == 0) fail("no traffic in flight at the reset");
     rst_n <= 1'b0;
     @(posedge clk);
-    stim[Host].delete();
-    stim[Mdc].delete();
+    for (int c = 0; c < NumClient; c++) stim[c].delete();
     open_req.delete();
     shadow.delete();
     open_cnt    = '{default: 0};
@@ -399,7 +405,7 @@
     // new lines only, because writes cut by the reset may or may not have landed
     for (int c = 0; c < NumClient; c++) begin
       add(c, make_item(c, 1'b1, 1'b0, make_line(20 + c, 500, 1), PrioShare, 0));
-      add(c, make_item(c, 1'b0, 1'b0, make_line(20 + c, 500, 1), PrioShare, 0));
+      add(c, make_item(c, c == Rpk, 1'b0, make_line(20 + c, 500, 1), PrioShare, 0));
     end
     for (int c = 0; c < NumClient; c++) begin
       cl_valid[c] <= 1'b1;
@@ -411,9 +417,9 @@
     #1;
     if (cl_ready != '1) fail("request not accepted in the first cycle after reset");
     for (int i = 0; i < 300; i++) begin
-      int c = $urandom_range(0, 1);
-      add(c, make_item(c, $urandom_range(0, 1), 1'b0, make_line(24, 600 + i % 8, i % 16),
-                       PrioShare, 0));
+      int c = $urandom_range(0, NumClient - 1);
+      add(c, make_item(c, c == Rpk || $urandom_range(0, 1), 1'b0,
+                       make_line(24, 600 + i % 8, i % 16), PrioShare, 0));
     end
     wait_idle(40000);
     check_image();
@@ -495,13 +501,186 @@
     report("forward from a failing write");
   endtask
 
+
+  // aged reads go oldest first: the tier lane's reads hold high entries and
+  // are committed before the host reads, which hold low entries
+  task automatic test_age();
+    longint tier_lines[$];
+    longint host_lines[$];
+    longint order[$];
+    cfg.age_max = 10'd64;
+    u_ddr.set_ready(100, 100, 0);
+    ready_k = 2;
+    for (int i = 0; i < 4; i++) begin
+      tier_lines.push_back(make_line(i, 10 + i, 1));
+      add(Tier, make_item(Tier, 1'b0, 1'b0, tier_lines[i], PrioBg, 0));
+    end
+    for (int i = 0; i < 12; i++) begin
+      host_lines.push_back(make_line(4 + i, 20 + i, 2));
+      add(Host, make_item(Host, 1'b0, 1'b0, host_lines[i], PrioShare, 0));
+    end
+    // host reads are offered only after the last tier read was accepted
+    for (int i = 0; i < 12; i++) stim[Host][i].after = seq - 12;
+    while (!accepted_seq.exists(seq)) @(posedge clk);
+    repeat (int'(cfg.age_max) + 40) @(posedge clk);
+    fork
+      begin
+        while (order.size() < 16) begin
+          @(posedge clk);
+          if (arvalid && arready) order.push_back(longint'(araddr) >> LineOffW);
+        end
+      end
+    join_none
+    u_ddr.set_ready(100, 100, 100);
+    wait_idle(20000);
+    for (int i = 0; i < 4; i++) begin
+      if (order[i] != tier_lines[i]) begin
+        fail($sformatf("aged read %0d issued %0d: line %0h, expected the older tier line %0h", i,
+                       i, order[i], tier_lines[i]));
+      end
+    end
+    for (int i = 0; i < 12; i++) begin
+      if (order[4+i] != host_lines[i]) fail("aged host reads out of commit order");
+    end
+    report("age order");
+  endtask
+
+  // under the age limit, in-share reads go before excess reads before background reads
+  task automatic test_prio();
+    svr_prio_e issued[$];
+    int        count[3];
+    cfg.age_max = 10'd1023;
+    u_ddr.set_ready(100, 100, 0);
+    ready_k = 2;
+    for (int i = 0; i < 30; i++) begin
+      svr_prio_e prio = svr_prio_e'(2 - i % 3);
+      int        client = i % 5 == 0 ? Mdc : Host;
+      add(client, make_item(client, 1'b0, 1'b0, make_line(i, 30 + i, 3), prio, 0));
+    end
+    // and writes, drained while the reads wait
+    for (int i = 0; i < 12; i++) begin
+      add(Tier, make_item(Tier, 1'b1, 1'b0, make_line(i, 200 + i, 4), svr_prio_e'(2 - i % 3), 0));
+    end
+    repeat (200) @(posedge clk);
+    fork
+      begin
+        while (issued.size() < 30) begin
+          @(posedge clk);
+          if (beat_valid && !beat_write) issued.push_back(beat_prio);
+        end
+      end
+    join_none
+    u_ddr.set_ready(100, 100, 100);
+    wait_idle(20000);
+    count = '{0, 0, 0};
+    foreach (issued[i]) begin
+      count[int'(issued[i])]++;
+      if (i > 0 && issued[i] < issued[i-1]) begin
+        fail($sformatf("read %0d issued at priority %0d after priority %0d", i, issued[i],
+                       issued[i-1]));
+      end
+    end
+    if (count[0] != 10 || count[1] != 10 || count[2] != 10) begin
+      fail($sformatf("beat priorities %0d/%0d/%0d, expected 10 of each", count[0], count[1],
+                     count[2]));
+    end
+    report("priority order");
+  endtask
+
+  // the two beats of a compressed-tier line issue in consecutive cycles
+  longint pair_first_ar[int unsigned];
+  longint pair_second_ar[int unsigned];
+  longint pair_line[longint];    // line -> pair number, first beats positive
+  int     pairs_checked;
+
+  always @(posedge clk) begin
+    if (rst_n && arvalid && arready) begin
+      longint line = longint'(araddr) >> LineOffW;
+      if (pair_line.exists(line)) begin
+        if (pair_line[line] > 0) pair_first_ar[int'(pair_line[line])] = cycle;
+        else pair_second_ar[int'(-pair_line[line])] = cycle;
+      end
+    end
+  end
+
+  task automatic test_two_beat();
+    item_t item;
+    int    pairs = 200;
+    int    late = 0;
+    u_ddr.set_latency(20);
+    latency = 20;
+    for (int p = 1; p <= pairs; p++) begin
+      longint first = make_line(2 * (p % 8), 40 + p, p % 64);
+      longint second = make_line(2 * (p % 8) + 1, 40 + p, p % 64);
+      svr_rdctx_t ctx;
+      // background in-share reads compete with the background-priority pair
+      for (int i = 0; i < 3; i++) begin
+        add(Host, make_item(Host, 1'b0, 1'b0, make_line(16 + (p + i) % 16, 7, (p * 3 + i) % 128),
+                            PrioShare, 0));
+      end
+      if (p % 4 == 0) add(Mdc, make_item(Mdc, 1'b0, 1'b0, make_line(17, 9, p % 128), PrioShare, 0));
+      ctx = '0;
+      ctx.two_beat = 1'b1;
+      ctx.offset = 6'd40;
+      ctx.cls = 4'd6;
+      item = make_item(Host, 1'b0, 1'b0, first, PrioBg, 0);
+      item.req.tag.src = SrcHostRd;
+      item.req.ctx = CtxW'(ctx);
+      add(Host, item);
+      pair_line[first] = p;
+      ctx.second = 1'b1;
+      item = make_item(Host, 1'b0, 1'b0, second, PrioBg, 0);
+      item.req.tag.src = SrcHostRd;
+      item.req.ctx = CtxW'(ctx);
+      add(Host, item);
+      pair_line[second] = -p;
+    end
+    offer_pct = '{60, 30, 100, 100, 100};
+    wait_idle(40000);
+    check_image();
+    for (int p = 1; p <= pairs; p++) begin
+      if (!pair_first_ar.exists(p) || !pair_second_ar.exists(p)) fail("a beat of a pair never issued");
+      if (pair_second_ar[p] != pair_first_ar[p] + 1) late++;
+    end
+    $display("%s: %0d of %0d second beats not in the cycle after their first", test_name, late,
+             pairs);
+    if (late != 0) fail($sformatf("%0d second beats issued late", late));
+    report("two-beat lines");
+  endtask
+
+  // random traffic on all five lanes with two-beat pairs, partial writes and merges
+  task automatic test_lanes(int count);
+    item_t item;
+    for (int i = 0; i < count; i++) begin
+      if ($urandom_range(0, 9) == 0) begin
+        svr_rdctx_t ctx = '0;
+        longint     line = make_line($urandom_range(0, 3), $urandom_range(0, 3),
+                                     $urandom_range(0, 23));
+        ctx.two_beat = 1'b1;
+        item = make_item(Host, 1'b0, 1'b0, line, rand_prio(), 0);
+        item.req.tag.src = SrcHostRd;
+        item.req.ctx = CtxW'(ctx);
+        add(Host, item);
+        ctx.second = 1'b1;
+        item = make_item(Host, 1'b0, 1'b0, line + 1, item.req.prio, 0);
+        item.req.tag.src = SrcHostRd;
+        item.req.ctx = CtxW'(ctx);
+        add(Host, item);
+      end else begin
+        gen_random(1, 24);
+      end
+    end
+    wait_idle(100000);
+    check_image();
+  endtask
+
   task automatic run_test();
     reset_dut();
     unique case (test_name)
       "msch_random": test_random(4000);
       "msch_backpressure": begin
         u_ddr.set_ready(50, 50, 50);
-        offer_pct = '{70, 50};
+        offer_pct = '{70, 50, 40, 60, 50};
         ready_k   = 3;
         test_random(3000);
       end
@@ -520,6 +699,18 @@
       "msch_fwd_launch":   test_fwd_launch();
       "msch_fwd_fair":     test_fwd_fair();
       "msch_fwd_slverr":   test_fwd_slverr();
+      "msch_age":      test_age();
+      "msch_prio":     test_prio();
+      "msch_two_beat": test_two_beat();
+      "msch_lanes":    test_lanes(6000);
+      "msch_lanes_slow": begin
+        u_ddr.set_ready(60, 70, 40);
+        u_ddr.set_latency(150);
+        latency   = 150;
+        ready_k   = 3;
+        offer_pct = '{80, 60, 50, 70, 60};
+        test_lanes(4000);
+      end
       "msch_aw_w": begin
         aw_waits_w = 1'b1;
         test_random(2000);

@@ -9,7 +9,7 @@ module svr_msch
     input logic clk_i,
     input logic rst_ni,
 
-    // clients
+    // clients, in acceptance order
     input  logic       ldec_msch_valid_i,
     output logic       ldec_msch_ready_o,
     input  svr_dreq_t  ldec_msch_req_i,
@@ -18,6 +18,18 @@ module svr_msch
     output logic       mdc_msch_ready_o,
     input  svr_dreq_t  mdc_msch_req_i,
     input  svr_wdata_t mdc_msch_wdata_i,
+    input  logic       alloc_msch_valid_i,
+    output logic       alloc_msch_ready_o,
+    input  svr_dreq_t  alloc_msch_req_i,
+    input  svr_wdata_t alloc_msch_wdata_i,
+    input  logic       tier_msch_valid_i,
+    output logic       tier_msch_ready_o,
+    input  svr_dreq_t  tier_msch_req_i,
+    input  svr_wdata_t tier_msch_wdata_i,
+    input  logic       rpk_msch_valid_i,
+    output logic       rpk_msch_ready_o,
+    input  svr_dreq_t  rpk_msch_req_i,
+    input  svr_wdata_t rpk_msch_wdata_i,
 
     // responses and credits
     output logic                 msch_rd_valid_o,
@@ -33,6 +45,7 @@ module svr_msch
     output logic                      msch_csr_beat_write_o,
     output logic                      msch_csr_beat_narrow_o,
     output logic          [PartW-1:0] msch_csr_beat_part_o,
+    output svr_prio_e                 msch_csr_beat_prio_o,
 
     // memory AXI4 master
     output logic                m_awvalid_o,
@@ -76,14 +89,20 @@ module svr_msch
   svr_dreq_t  [NumClient-1:0] client_req;
   svr_wdata_t [NumClient-1:0] client_wdata;
 
-  assign client_valid[ClientHost] = ldec_msch_valid_i;
-  assign client_req[ClientHost]   = ldec_msch_req_i;
-  assign client_wdata[ClientHost] = ldec_msch_wdata_i;
-  assign client_valid[ClientMdc]  = mdc_msch_valid_i;
-  assign client_req[ClientMdc]    = mdc_msch_req_i;
-  assign client_wdata[ClientMdc]  = mdc_msch_wdata_i;
-  assign ldec_msch_ready_o        = client_ready[ClientHost];
-  assign mdc_msch_ready_o         = client_ready[ClientMdc];
+  assign client_valid = {
+    rpk_msch_valid_i, tier_msch_valid_i, alloc_msch_valid_i, mdc_msch_valid_i, ldec_msch_valid_i
+  };
+  assign client_req = {
+    rpk_msch_req_i, tier_msch_req_i, alloc_msch_req_i, mdc_msch_req_i, ldec_msch_req_i
+  };
+  assign client_wdata = {
+    rpk_msch_wdata_i, tier_msch_wdata_i, alloc_msch_wdata_i, mdc_msch_wdata_i, ldec_msch_wdata_i
+  };
+  assign ldec_msch_ready_o  = client_ready[ClientHost];
+  assign mdc_msch_ready_o   = client_ready[ClientMdc];
+  assign alloc_msch_ready_o = client_ready[ClientAlloc];
+  assign tier_msch_ready_o  = client_ready[ClientTier];
+  assign rpk_msch_ready_o   = client_ready[ClientRpk];
 
   // ==========================================================================
   // Interconnect
@@ -117,7 +136,11 @@ module svr_msch
   logic             [NumClient-1:0][RdqDepth-1:0] claim_vec;
   logic             [NumClient-1:0][  WrIdxW-1:0] claim_widx;
   svr_msch_wr_cmt_t [NumClient-1:0]               wr_cmt;
-  svr_msch_wline_t  [NumClient-1:0]               wr_cmt_wline;
+  svr_msch_wline_t                                wr_cmt_wline;
+  svr_msch_wline_t  [NumClient-1:0]               e0_wline;
+  logic                                           mresp_valid;
+  svr_msch_meta_t                                 mresp_meta;
+  logic                                           mresp_room;
   logic             [NumClient-1:0]               merge_rsv;
   logic             [NumClient-1:0]               rsv_yield;
   logic             [NumClient-1:0]               urgent_set;
@@ -131,14 +154,25 @@ module svr_msch
   logic             [ NumLevel-1:0][WrqDepth-1:0] wr_level;
   logic                                           rd_pick_valid;
   logic             [   RdIdxW-1:0]               rd_pick_idx;
+  /* verilator lint_off UNUSEDSIGNAL */  // reads have no urgent level
   logic             [   LevelW-1:0]               rd_pick_level;
-  logic                                           rd_pick_elig;
-  svr_msch_ent_t                                  rd_pick_ent;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           rd_cand_valid;
+  logic             [   RdIdxW-1:0]               rd_cand_idx;
+  logic                                           rd_cand_old;
+  logic                                           rd_cand_pair;
+  svr_msch_ent_t                                  rd_cand_ent;
   logic                                           wr_pick_valid;
   logic             [   WrIdxW-1:0]               wr_pick_idx;
   logic             [   LevelW-1:0]               wr_pick_level;
-  logic                                           wr_pick_ok;
-  svr_msch_ent_t                                  wr_pick_ent;
+  /* verilator lint_off UNUSEDSIGNAL */  // the launch takes the write only when it may
+  logic                                           wr_cand_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             [   WrIdxW-1:0]               wr_cand_idx;
+  logic                                           wr_cand_ok;
+  logic                                           wr_cand_urgent;
+  logic                                           wr_cand_old;
+  svr_msch_ent_t                                  wr_cand_ent;
   logic                                           rd_launch;
   logic                                           wr_launch;
   logic                                           rd_waiting;
@@ -208,6 +242,8 @@ module svr_msch
       .rd_match_i     (rd_match),
       .wr_match_i     (wr_match),
       .rsv_yield_i    (rsv_yield),
+      .mresp_room_i   (mresp_room),
+      .e0_wline_o     (e0_wline),
       .rd_valid_i     (rd_valid),
       .rd_blk_i       (rd_blk),
       .rd_done_i      (rd_done),
@@ -221,7 +257,7 @@ module svr_msch
       .wr_cov_lo_i    (wr_cov_lo),
       .wr_cov_hi_i    (wr_cov_hi),
       .wr_launch_i    (wr_launch),
-      .wr_launch_idx_i(wr_pick_idx),
+      .wr_launch_idx_i(wr_cand_idx),
       .wr_free_i      (wr_free),
       .wr_free_idx_i  (wr_free_idx),
       .row_open_i     (row_open),
@@ -266,9 +302,13 @@ module svr_msch
       .row_upd_row_i   (row_upd_row),
       .row_upd_capped_i(row_upd_capped),
       .level_o         (rd_level),
+      .pick_valid_i    (rd_pick_valid),
       .pick_idx_i      (rd_pick_idx),
-      .pick_elig_o     (rd_pick_elig),
-      .pick_ent_o      (rd_pick_ent),
+      .cand_valid_o    (rd_cand_valid),
+      .cand_idx_o      (rd_cand_idx),
+      .cand_old_o      (rd_cand_old),
+      .cand_pair_o     (rd_cand_pair),
+      .cand_ent_o      (rd_cand_ent),
       .launch_i        (rd_launch),
       .waiting_o       (rd_waiting),
       .fwd_valid_o     (fwd_valid),
@@ -302,12 +342,15 @@ module svr_msch
       .cov_lo_o        (wr_cov_lo),
       .cov_hi_o        (wr_cov_hi),
       .cmt_i           (wr_cmt),
+      .e0_wline_i      (e0_wline),
       .cmt_wline_i     (wr_cmt_wline),
       .merge_rsv_i     (merge_rsv),
       .rsv_yield_o     (rsv_yield),
       .urgent_set_i    (urgent_set),
       .fwd_inc_i       (fwd_inc),
       .rd_widx_i       (rd_widx),
+      .mresp_valid_o   (mresp_valid),
+      .mresp_meta_o    (mresp_meta),
       .rd_cnt_dec_i    (rd_cnt_dec),
       .rd_cnt_dec_idx_i(rd_cnt_dec_idx),
       .fwd_dec_i       (fwd_dec),
@@ -317,9 +360,15 @@ module svr_msch
       .row_upd_row_i   (row_upd_row),
       .row_upd_capped_i(row_upd_capped),
       .level_o         (wr_level),
+      .pick_valid_i    (wr_pick_valid),
       .pick_idx_i      (wr_pick_idx),
-      .pick_ok_o       (wr_pick_ok),
-      .pick_ent_o      (wr_pick_ent),
+      .pick_urgent_i   (wr_pick_level == LevelW'(LvlUrgent)),
+      .cand_valid_o    (wr_cand_valid),
+      .cand_idx_o      (wr_cand_idx),
+      .cand_ok_o       (wr_cand_ok),
+      .cand_urgent_o   (wr_cand_urgent),
+      .cand_old_o      (wr_cand_old),
+      .cand_ent_o      (wr_cand_ent),
       .launch_i        (wr_launch),
       .wdata_valid_o   (wdata_valid),
       .wdata_o         (wdata),
@@ -346,6 +395,7 @@ module svr_msch
       .rst_ni      (rst_ni),
       .level_i     (rd_level),
       .taken_i     (rd_launch),
+      .taken_idx_i (rd_cand_idx),
       .pick_valid_o(rd_pick_valid),
       .pick_idx_o  (rd_pick_idx),
       .pick_level_o(rd_pick_level)
@@ -358,6 +408,7 @@ module svr_msch
       .rst_ni      (rst_ni),
       .level_i     (wr_level),
       .taken_i     (wr_launch),
+      .taken_idx_i (wr_cand_idx),
       .pick_valid_o(wr_pick_valid),
       .pick_idx_o  (wr_pick_idx),
       .pick_level_o(wr_pick_level)
@@ -372,19 +423,19 @@ module svr_msch
       .wq_high_i       (csr_msch_cfg_i.wq_high),
       .wq_low_i        (csr_msch_cfg_i.wq_low),
       .run_max_i       (csr_msch_cfg_i.run_max),
-      .rd_pick_valid_i (rd_pick_valid),
-      .rd_pick_idx_i   (rd_pick_idx),
-      .rd_pick_level_i (rd_pick_level),
-      .rd_pick_elig_i  (rd_pick_elig),
-      .rd_pick_ent_i   (rd_pick_ent),
+      .rd_cand_valid_i (rd_cand_valid),
+      .rd_cand_idx_i   (rd_cand_idx),
+      .rd_cand_old_i   (rd_cand_old),
+      .rd_cand_pair_i  (rd_cand_pair),
+      .rd_cand_ent_i   (rd_cand_ent),
       .rd_waiting_i    (rd_waiting),
       .rd_block_i      (rd_block),
       .rd_launch_o     (rd_launch),
-      .wr_pick_valid_i (wr_pick_valid),
-      .wr_pick_idx_i   (wr_pick_idx),
-      .wr_pick_level_i (wr_pick_level),
-      .wr_pick_ok_i    (wr_pick_ok),
-      .wr_pick_ent_i   (wr_pick_ent),
+      .wr_cand_ok_i    (wr_cand_ok),
+      .wr_cand_idx_i   (wr_cand_idx),
+      .wr_cand_urgent_i(wr_cand_urgent),
+      .wr_cand_old_i   (wr_cand_old),
+      .wr_cand_ent_i   (wr_cand_ent),
       .wr_pending_i    (wr_pending),
       .wr_launch_o     (wr_launch),
       .wdata_valid_i   (wdata_valid),
@@ -400,6 +451,7 @@ module svr_msch
       .beat_write_o    (msch_csr_beat_write_o),
       .beat_narrow_o   (msch_csr_beat_narrow_o),
       .beat_part_o     (msch_csr_beat_part_o),
+      .beat_prio_o     (msch_csr_beat_prio_o),
       .m_awvalid_o     (m_awvalid_o),
       .m_awready_i     (m_awready_i),
       .m_awid_o        (m_awid_o),
@@ -458,6 +510,9 @@ module svr_msch
       .free_o          (wr_free),
       .free_idx_o      (wr_free_idx),
       .free_meta_i     (free_meta),
+      .mresp_valid_i   (mresp_valid),
+      .mresp_meta_i    (mresp_meta),
+      .mresp_room_o    (mresp_room),
       .rd_valid_o      (msch_rd_valid_o),
       .rd_o            (msch_rd_o),
       .wr_valid_o      (msch_wr_valid_o),

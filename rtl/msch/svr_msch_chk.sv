@@ -15,6 +15,13 @@ module svr_msch_chk
     input logic                mdc_msch_valid_i,
     input logic                mdc_msch_ready_o,
     input logic                mdc_msch_write_i,
+    input logic                alloc_msch_valid_i,
+    input logic                alloc_msch_ready_o,
+    input logic                tier_msch_valid_i,
+    input logic                tier_msch_ready_o,
+    input logic                rpk_msch_valid_i,
+    input logic                rpk_msch_ready_o,
+    input logic                rpk_msch_write_i,
     input logic                msch_rd_valid_o,
     input logic                msch_wr_valid_o,
     input logic                msch_hif_wcredit_valid_o,
@@ -45,6 +52,9 @@ module svr_msch_chk
     // client payloads and queue state
     input svr_dreq_t                                  ldec_msch_req_i,
     input svr_dreq_t                                  mdc_msch_req_i,
+    input svr_dreq_t                                  alloc_msch_req_i,
+    input svr_dreq_t                                  tier_msch_req_i,
+    input svr_dreq_t                                  rpk_msch_req_i,
     input logic                                       m_bvalid_i,
     input logic             [  MemWidW-1:0]           m_bid_i,
     input logic                                       m_rvalid_i,
@@ -59,7 +69,15 @@ module svr_msch_chk
     input logic             [   WrIdxW-1:0]           rd_cnt_dec_idx,
     input logic                                       fwd_dec,
     input logic             [   WrIdxW-1:0]           fwd_dec_idx,
-    input svr_msch_wr_cmt_t [NumClient-1:0]           wr_cmt
+    input svr_msch_wr_cmt_t [NumClient-1:0]           wr_cmt,
+    input logic                                       mresp_valid,
+    input logic                                       mresp_room,
+    input logic             [ RdqDepth-1:0]           rd_aged_q,
+    input logic             [ RdqDepth-1:0]           rd_link_q,
+    input logic                                       rd_launch,
+    input logic             [   RdIdxW-1:0]           rd_launch_idx,
+    input logic                                       wr_launch,
+    input logic             [   WrIdxW-1:0]           wr_launch_idx
 );
 
   // ==========================================================================
@@ -70,11 +88,23 @@ module svr_msch_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ldec_msch_valid_i && ldec_msch_write_i |-> ldec_msch_ready_o);
 
+  // The repack engine only writes, and its lane has no read entries.
+  a_rpk_no_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rpk_msch_valid_i |-> rpk_msch_write_i);
+
+  a_rpk_read_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rpk_msch_valid_i && !rpk_msch_write_i |-> !rpk_msch_ready_o);
+
   a_no_x_client :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {
         ldec_msch_ready_o,
         mdc_msch_ready_o,
+        alloc_msch_ready_o,
+        tier_msch_ready_o,
+        rpk_msch_ready_o,
         msch_rd_valid_o,
         msch_wr_valid_o,
         msch_hif_wcredit_valid_o
@@ -87,7 +117,8 @@ module svr_msch_chk
   assert property (@(negedge clk_i)
     !rst_ni |-> !m_awvalid_o && !m_wvalid_o && !m_arvalid_o && !msch_rd_valid_o
                 && !msch_wr_valid_o && !msch_hif_wcredit_valid_o && !ldec_msch_ready_o
-                && !mdc_msch_ready_o);
+                && !mdc_msch_ready_o && !alloc_msch_ready_o && !tier_msch_ready_o
+                && !rpk_msch_ready_o);
 
   // clients hold a refused request unchanged
   a_ldec_hold :
@@ -100,6 +131,24 @@ module svr_msch_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mdc_msch_valid_i && !mdc_msch_ready_o |=> mdc_msch_valid_i && $stable(
       mdc_msch_req_i
+  ));
+
+  a_alloc_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_msch_valid_i && !alloc_msch_ready_o |=> alloc_msch_valid_i && $stable(
+      alloc_msch_req_i
+  ));
+
+  a_tier_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tier_msch_valid_i && !tier_msch_ready_o |=> tier_msch_valid_i && $stable(
+      tier_msch_req_i
+  ));
+
+  a_rpk_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rpk_msch_valid_i && !rpk_msch_ready_o |=> rpk_msch_valid_i && $stable(
+      rpk_msch_req_i
   ));
 
   a_no_x_request :
@@ -180,6 +229,33 @@ module svr_msch_chk
         && !wr_issued_q[wr_cmt[c].idx] && wr_cmt[c].idx != wr_cmt[c].own_idx);
   end
 
+  // only host writes merge, and only while a merged response has room
+  for (genvar c = 0; c < NumClient; c++) begin : g_merge_host
+    a_merge_host_only :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_cmt[c].valid && wr_cmt[c].merge |-> c == ClientHost && wr_cmt[c].host);
+  end
+
+  a_mresp_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mresp_valid |-> mresp_room);
+
+  // a launch names a queued entry that has not issued
+  a_rd_launch_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_launch |-> rd_valid_q[rd_launch_idx] && !rd_issued_q[rd_launch_idx]);
+
+  a_wr_launch_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_launch |-> wr_valid_q[wr_launch_idx] && !wr_issued_q[wr_launch_idx]);
+
+  // aged and linked entries are queued
+  a_aged_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_aged_q & ~rd_valid_q) == '0);
+
+  a_link_host :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rd_link_q[RdqDepth-1:RdqHostMax] & rd_valid_q[RdqDepth-1:RdqHostMax]) == '0);
+
   // W beats follow launched writes in order. Only one AW waits at a time, so
   // W may lead the AW handshakes by at most the AW now presented.
   int aw_count;
@@ -216,6 +292,13 @@ bind svr_msch svr_msch_chk u_svr_msch_chk (
     .mdc_msch_valid_i        (mdc_msch_valid_i),
     .mdc_msch_ready_o        (mdc_msch_ready_o),
     .mdc_msch_write_i        (mdc_msch_req_i.write),
+    .alloc_msch_valid_i      (alloc_msch_valid_i),
+    .alloc_msch_ready_o      (alloc_msch_ready_o),
+    .tier_msch_valid_i       (tier_msch_valid_i),
+    .tier_msch_ready_o       (tier_msch_ready_o),
+    .rpk_msch_valid_i        (rpk_msch_valid_i),
+    .rpk_msch_ready_o        (rpk_msch_ready_o),
+    .rpk_msch_write_i        (rpk_msch_req_i.write),
     .msch_rd_valid_o         (msch_rd_valid_o),
     .msch_wr_valid_o         (msch_wr_valid_o),
     .msch_hif_wcredit_valid_o(msch_hif_wcredit_valid_o),
@@ -244,6 +327,9 @@ bind svr_msch svr_msch_chk u_svr_msch_chk (
     .w_fifo_ready            (u_issue.w_in_ready),
     .ldec_msch_req_i         (ldec_msch_req_i),
     .mdc_msch_req_i          (mdc_msch_req_i),
+    .alloc_msch_req_i        (alloc_msch_req_i),
+    .tier_msch_req_i         (tier_msch_req_i),
+    .rpk_msch_req_i          (rpk_msch_req_i),
     .m_bvalid_i              (m_bvalid_i),
     .m_bid_i                 (m_bid_i),
     .m_rvalid_i              (m_rvalid_i),
@@ -258,5 +344,13 @@ bind svr_msch svr_msch_chk u_svr_msch_chk (
     .rd_cnt_dec_idx          (rd_cnt_dec_idx),
     .fwd_dec                 (fwd_dec),
     .fwd_dec_idx             (fwd_dec_idx),
-    .wr_cmt                  (wr_cmt)
+    .wr_cmt                  (wr_cmt),
+    .mresp_valid             (mresp_valid),
+    .mresp_room              (mresp_room),
+    .rd_aged_q               (u_rdq.aged_q),
+    .rd_link_q               (u_rdq.link_q),
+    .rd_launch               (rd_launch),
+    .rd_launch_idx           (rd_cand_idx),
+    .wr_launch               (wr_launch),
+    .wr_launch_idx           (wr_cand_idx)
 );

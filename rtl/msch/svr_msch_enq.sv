@@ -31,6 +31,8 @@ module svr_msch_enq
     input  logic [NumClient-1:0][RdqDepth-1:0] rd_match_i,
     input  logic [NumClient-1:0][WrqDepth-1:0] wr_match_i,
     input  logic [NumClient-1:0]               rsv_yield_i,
+    input  logic                               mresp_room_i,
+    output svr_msch_wline_t [NumClient-1:0]    e0_wline_o,
 
     // queue state seen in stage E2
     input logic [RdqDepth-1:0]           rd_valid_i,
@@ -59,7 +61,7 @@ module svr_msch_enq
     output logic             [NumClient-1:0][RdqDepth-1:0] claim_vec_o,
     output logic             [NumClient-1:0][  WrIdxW-1:0] claim_widx_o,
     output svr_msch_wr_cmt_t [NumClient-1:0]               wr_cmt_o,
-    output svr_msch_wline_t  [NumClient-1:0]               wr_cmt_wline_o,
+    output svr_msch_wline_t                                wr_cmt_wline_o,
     output logic             [NumClient-1:0]               merge_rsv_o,
     output logic             [NumClient-1:0]               urgent_set_o,
     output logic             [NumClient-1:0]               fwd_inc_o,
@@ -92,7 +94,8 @@ module svr_msch_enq
   // ==========================================================================
   logic            [NumClient-1:0]                e1_valid_q;
   svr_dreq_t       [NumClient-1:0]                e1_req_q;
-  svr_msch_wline_t [NumClient-1:0]                e1_wline_q;
+  svr_msch_wline_t                                e1_wline_q;
+  logic            [NumClient-1:0][          1:0] e1_cov_q;
   logic            [NumClient-1:0][   RdIdxW-1:0] e1_rd_idx_q;
   logic            [NumClient-1:0][   WrIdxW-1:0] e1_wr_idx_q;
   logic            [NumClient-1:0][    BankW-1:0] e1_bank;
@@ -102,7 +105,9 @@ module svr_msch_enq
 
   logic            [NumClient-1:0]                e2_valid_q;
   svr_dreq_t       [NumClient-1:0]                e2_req_q;
-  svr_msch_wline_t [NumClient-1:0]                e2_wline_q;
+  svr_msch_wline_t                                e2_wline_q;
+  logic            [NumClient-1:0][          1:0] e2_cov_q;
+  logic            [NumClient-1:0]                e2_first_q;
   logic            [NumClient-1:0][   RdIdxW-1:0] e2_rd_idx_q;
   logic            [NumClient-1:0][   WrIdxW-1:0] e2_wr_idx_q;
   logic            [NumClient-1:0][    BankW-1:0] e2_bank_q;
@@ -116,6 +121,7 @@ module svr_msch_enq
   logic            [NumClient-1:0]                prev_write_q;
   logic            [NumClient-1:0][   WrIdxW-1:0] prev_wr_idx_q;
   logic            [NumClient-1:0][   RdIdxW-1:0] prev_rd_idx_q;
+  logic                                           prev_first_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,14 +131,26 @@ module svr_msch_enq
     end
   end
 
+  // Only the host lane carries its line to stage E3, where it may merge.
+  // The other lanes store their line at acceptance.
+  always_comb begin
+    for (int c = 0; c < NumClient; c++) begin
+      e0_wline_o[c] = wline_of(req_i[c].narrow, wdata_i[c]);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NumClient; c++) begin
       if (accept[c]) begin
         e1_req_q[c]    <= req_i[c];
-        e1_wline_q[c]  <= req_i[c].write ? wline_of(req_i[c].narrow, wdata_i[c]) : '0;
+        e1_cov_q[c]    <= {&e0_wline_o[c].strb[MemStrbW-1:MemStrbW/2] && !req_i[c].narrow,
+                           &e0_wline_o[c].strb[MemStrbW/2-1:0]};
         e1_rd_idx_q[c] <= rd_alloc_idx_i[c];
         e1_wr_idx_q[c] <= wr_alloc_idx_i[c];
       end
+    end
+    if (accept[ClientHost]) begin
+      e1_wline_q <= req_i[ClientHost].write ? e0_wline_o[ClientHost] : '0;
     end
   end
 
@@ -184,7 +202,7 @@ module svr_msch_enq
     for (int c = 0; c < NumClient; c++) begin
       if (e1_valid_q[c]) begin
         e2_req_q[c]        <= e1_req_q[c];
-        e2_wline_q[c]      <= e1_wline_q[c];
+        e2_cov_q[c]        <= e1_cov_q[c];
         e2_rd_idx_q[c]     <= e1_rd_idx_q[c];
         e2_wr_idx_q[c]     <= e1_wr_idx_q[c];
         e2_bank_q[c]       <= e1_bank[c];
@@ -194,6 +212,22 @@ module svr_msch_enq
         e2_prev_match_q[c] <= e1_prev_match[c];
         e2_same_match_q[c] <= e1_same_match[c];
       end
+    end
+    if (e1_valid_q[ClientHost]) begin
+      e2_wline_q <= e1_wline_q;
+    end
+  end
+
+  // the second beat of a two-beat line follows its first on the host lane
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e2_first_q <= '0;
+    end else begin
+      for (int c = 0; c < NumClient; c++) begin
+        e2_first_q[c] <= 1'b0;
+      end
+      e2_first_q[ClientHost] <= e1_valid_q[ClientHost] && !e1_req_q[ClientHost].write
+          && first_beat(e1_req_q[ClientHost].ctx);
     end
   end
 
@@ -207,6 +241,7 @@ module svr_msch_enq
     end else begin
       for (int c = 0; c < NumClient; c++) begin
         merge_rsv_o[c] <= c == ClientHost && e1_valid_q[c] && e1_req_q[c].write
+            && e1_req_q[c].tag.src == SrcHostWr
             && (|wr_match_i[c] || |e1_prev_match[c] || |e1_same_match[c])
             && !rsv_yield_i[c];
       end
@@ -337,11 +372,12 @@ module svr_msch_enq
       end
       rd_cnt = CntW'($countones(claims));
 
-      own_cov_lo = &e2_wline_q[c].strb[MemStrbW/2-1:0];
-      own_cov_hi = &e2_wline_q[c].strb[MemStrbW-1:MemStrbW/2] && !req.narrow;
+      own_cov_lo = e2_cov_q[c][0];
+      own_cov_hi = e2_cov_q[c][1];
       covered = cand_cov_lo && (req.narrow || cand_cov_hi);
 
-      merge = c == ClientHost && merge_rsv_o[c] && req.write && cand_live && cand_host
+      merge = c == ClientHost && merge_rsv_o[c] && mresp_room_i && req.write && cand_live
+          && cand_host
           && !cand_issued && !cand_urgent && cand_fwd_zero && rd_cnt == '0 && !same_write;
 
       // read commit
@@ -355,6 +391,9 @@ module svr_msch_enq
       rd_cmt_o[c].wait_wr = cand_live && (cand_issued || !covered || cand_old);
       rd_cmt_o[c].fwd = cand_live && !cand_issued && covered && !cand_old;
       rd_cmt_o[c].wr_idx = cand_idx;
+      rd_cmt_o[c].link = c == ClientHost && rd_cmt_o[c].valid && prev_first_q
+          && second_beat(req.ctx);
+      rd_cmt_o[c].link_idx = prev_rd_idx_q[ClientHost];
       urgent_set_o[c] = rd_cmt_o[c].valid && cand_live && !cand_issued && !covered;
       fwd_inc_o[c] = rd_cmt_o[c].valid && rd_cmt_o[c].fwd;
       rd_widx_o[c] = cand_idx;
@@ -367,13 +406,12 @@ module svr_msch_enq
       wr_cmt_o[c].own_idx = e2_wr_idx_q[c];
       wr_cmt_o[c].ent = ent;
       wr_cmt_o[c].meta = meta;
-      wr_cmt_o[c].host = c == ClientHost;
+      wr_cmt_o[c].host = c == ClientHost && req.tag.src == SrcHostWr;
       wr_cmt_o[c].wait_wr = cand_live;
       wr_cmt_o[c].wait_idx = cand_idx;
       wr_cmt_o[c].rd_cnt = rd_cnt;
       wr_cmt_o[c].cov_lo = own_cov_lo;
       wr_cmt_o[c].cov_hi = own_cov_hi;
-      wr_cmt_wline_o[c] = e2_wline_q[c];
 
       claim_valid_o[c] = wr_cmt_o[c].valid && !merge;
       claim_vec_o[c] = claims;
@@ -384,19 +422,23 @@ module svr_msch_enq
 
       res_write[c] = wr_cmt_o[c].valid;
       res_wr_idx[c] = wr_cmt_o[c].idx;
-      res_host[c] = merge ? cand_host : c == ClientHost;
+      res_host[c] = merge ? cand_host : wr_cmt_o[c].host;
       res_cov_lo[c] = merge ? cand_cov_lo || own_cov_lo : own_cov_lo;
       res_cov_hi[c] = merge ? cand_cov_hi || own_cov_hi : own_cov_hi;
     end
   end
   /* verilator lint_on ALWCOMBORDER */
 
+  assign wr_cmt_wline_o = e2_wline_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prev_write_q  <= '0;
       prev_wr_idx_q <= '0;
       prev_rd_idx_q <= '0;
+      prev_first_q  <= 1'b0;
     end else begin
+      prev_first_q <= e2_first_q[ClientHost];
       for (int c = 0; c < NumClient; c++) begin
         prev_write_q[c]  <= res_write[c];
         prev_wr_idx_q[c] <= res_wr_idx[c];

@@ -13,24 +13,24 @@ module svr_msch_issue
     input logic [    RunW-1:0] run_max_i,
 
     // read candidate
-    input  logic                       rd_pick_valid_i,
-    input  logic          [RdIdxW-1:0] rd_pick_idx_i,
-    input  logic          [LevelW-1:0] rd_pick_level_i,
-    input  logic                       rd_pick_elig_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // priority and row hit were used by the select
-    input  svr_msch_ent_t              rd_pick_ent_i,
+    input  logic                       rd_cand_valid_i,
+    input  logic          [RdIdxW-1:0] rd_cand_idx_i,
+    input  logic                       rd_cand_old_i,
+    input  logic                       rd_cand_pair_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // row hit was used by the select
+    input  svr_msch_ent_t              rd_cand_ent_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                       rd_waiting_i,
     input  logic                       rd_block_i,
     output logic                       rd_launch_o,
 
     // write candidate
-    input  logic                         wr_pick_valid_i,
-    input  logic            [WrIdxW-1:0] wr_pick_idx_i,
-    input  logic            [LevelW-1:0] wr_pick_level_i,
-    input  logic                         wr_pick_ok_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // priority and row hit were used by the select
-    input  svr_msch_ent_t                wr_pick_ent_i,
+    input  logic                         wr_cand_ok_i,
+    input  logic            [WrIdxW-1:0] wr_cand_idx_i,
+    input  logic                         wr_cand_urgent_i,
+    input  logic                         wr_cand_old_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // row hit was used by the select
+    input  svr_msch_ent_t                wr_cand_ent_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic            [  WrIdxW:0] wr_pending_i,
     output logic                         wr_launch_o,
@@ -51,6 +51,7 @@ module svr_msch_issue
     output logic             beat_write_o,
     output logic             beat_narrow_o,
     output logic [PartW-1:0] beat_part_o,
+    output svr_prio_e        beat_prio_o,
 
     // AXI4 request channels
     output logic                m_awvalid_o,
@@ -96,16 +97,42 @@ module svr_msch_issue
   end
 
   // ==========================================================================
+  // Run cap
+  // ==========================================================================
+  // A launch that brings a run to run_max reaches the select three cycles
+  // later, through the open-row broadcast and the entry row hits. The two
+  // picks in between were made without it, so a launch to the capped row is
+  // held back in those two cycles. Later picks see the other rows of the
+  // bank as hits, and a run goes on only where no other row is eligible.
+  typedef struct packed {
+    logic             valid;
+    logic [BankW-1:0] bank;
+    logic [RowW-1:0]  row;
+  } cap_t;
+
+  cap_t cap_q;
+  cap_t cap_prev_q;
+  logic rd_hold;
+  logic wr_hold;
+
+  function automatic logic capped_row(input cap_t cap, input logic [BankW-1:0] bank,
+                                      input logic [RowW-1:0] row);
+    return cap.valid && cap.bank == bank && cap.row == row;
+  endfunction
+
+  assign rd_hold = capped_row(cap_q, rd_cand_ent_i.bank, rd_cand_ent_i.row)
+      || capped_row(cap_prev_q, rd_cand_ent_i.bank, rd_cand_ent_i.row);
+  assign wr_hold = capped_row(cap_q, wr_cand_ent_i.bank, wr_cand_ent_i.row)
+      || capped_row(cap_prev_q, wr_cand_ent_i.bank, wr_cand_ent_i.row);
+
+  // ==========================================================================
   // Launch choice
   // ==========================================================================
-  // One command per cycle. An urgent write goes first, then an old read,
-  // then an old write, then writes while draining, then reads.
+  // One command per cycle: the second beat of a two-beat line, an urgent
+  // write, an old read, an old write, writes while draining, then reads.
   logic               ar_free;
   logic               aw_free;
   logic               w_room;
-  logic               rd_old;
-  logic               wr_urgent;
-  logic               wr_old;
   logic               rd_can;
   logic               wr_can;
   logic [WCountW-1:0] w_count;
@@ -113,15 +140,13 @@ module svr_msch_issue
   assign ar_free = !m_arvalid_o || m_arready_i;
   assign aw_free = !m_awvalid_o || m_awready_i;
   assign w_room = int'(w_count) + int'(wdata_valid_i) < WFifoDepth;
-  assign rd_old = rd_pick_level_i == LevelW'(LvlOld);
-  assign wr_urgent = wr_pick_level_i == LevelW'(LvlUrgent);
-  assign wr_old = wr_pick_level_i == LevelW'(LvlOld);
 
-  assign rd_can = rd_pick_valid_i && rd_pick_elig_i && ar_free && !rd_block_i;
-  assign wr_can = wr_pick_valid_i && wr_pick_ok_i && aw_free && w_room
-      && (wr_urgent || wr_old || drain_q || !rd_waiting_i);
+  assign rd_can = rd_cand_valid_i && ar_free && !rd_block_i && !rd_hold;
+  assign wr_can = wr_cand_ok_i && aw_free && w_room && !wr_hold
+      && (wr_cand_urgent_i || wr_cand_old_i || drain_q || !rd_waiting_i);
 
-  assign wr_launch_o = wr_can && (wr_urgent || !rd_can || (!rd_old && (wr_old || drain_q)));
+  assign wr_launch_o = wr_can && !(rd_can && rd_cand_pair_i) && (wr_cand_urgent_i || !rd_can
+      || (!rd_cand_old_i && (wr_cand_old_i || drain_q)));
   assign rd_launch_o = rd_can && !wr_launch_o;
 
   // ==========================================================================
@@ -134,12 +159,14 @@ module svr_msch_issue
   logic [   RowW-1:0]           launch_row;
   logic                         launch_narrow;
   logic [  PartW-1:0]           launch_part;
+  svr_prio_e                    launch_prio;
   logic [   RunW-1:0]           run_next;
 
-  assign launch_bank = wr_launch_o ? wr_pick_ent_i.bank : rd_pick_ent_i.bank;
-  assign launch_row = wr_launch_o ? wr_pick_ent_i.row : rd_pick_ent_i.row;
-  assign launch_narrow = wr_launch_o ? wr_pick_ent_i.narrow : rd_pick_ent_i.narrow;
-  assign launch_part = wr_launch_o ? wr_pick_ent_i.part : rd_pick_ent_i.part;
+  assign launch_bank = wr_launch_o ? wr_cand_ent_i.bank : rd_cand_ent_i.bank;
+  assign launch_row = wr_launch_o ? wr_cand_ent_i.row : rd_cand_ent_i.row;
+  assign launch_narrow = wr_launch_o ? wr_cand_ent_i.narrow : rd_cand_ent_i.narrow;
+  assign launch_part = wr_launch_o ? wr_cand_ent_i.part : rd_cand_ent_i.part;
+  assign launch_prio = wr_launch_o ? wr_cand_ent_i.prio : rd_cand_ent_i.prio;
   assign run_next = (open_q[launch_bank] && row_q[launch_bank] == launch_row)
       ? (run_q[launch_bank] == '1 ? run_q[launch_bank] : run_q[launch_bank] + 1'b1)
       : RunW'(1);
@@ -153,8 +180,14 @@ module svr_msch_issue
       row_upd_bank_o   <= '0;
       row_upd_row_o    <= '0;
       row_upd_capped_o <= 1'b0;
+      cap_q            <= '0;
+      cap_prev_q       <= '0;
     end else begin
       row_upd_valid_o <= rd_launch_o || wr_launch_o;
+      cap_prev_q      <= cap_q;
+      cap_q.valid     <= (rd_launch_o || wr_launch_o) && run_next == run_max_i;
+      cap_q.bank      <= launch_bank;
+      cap_q.row       <= launch_row;
       if (rd_launch_o || wr_launch_o) begin
         open_q[launch_bank] <= 1'b1;
         row_q[launch_bank]  <= launch_row;
@@ -191,17 +224,17 @@ module svr_msch_issue
     end else begin
       if (rd_launch_o) begin
         m_arvalid_o <= 1'b1;
-        m_arid_o    <= rd_pick_idx_i;
-        m_araddr_o  <= mem_line_addr(rd_pick_ent_i.line);
-        m_arsize_o  <= rd_pick_ent_i.narrow ? SizeNarrow : SizeLine;
+        m_arid_o    <= rd_cand_idx_i;
+        m_araddr_o  <= mem_line_addr(rd_cand_ent_i.line);
+        m_arsize_o  <= rd_cand_ent_i.narrow ? SizeNarrow : SizeLine;
       end else if (m_arready_i) begin
         m_arvalid_o <= 1'b0;
       end
       if (wr_launch_o) begin
         m_awvalid_o <= 1'b1;
-        m_awid_o    <= wr_pick_idx_i;
-        m_awaddr_o  <= mem_line_addr(wr_pick_ent_i.line);
-        m_awsize_o  <= wr_pick_ent_i.narrow ? SizeNarrow : SizeLine;
+        m_awid_o    <= wr_cand_idx_i;
+        m_awaddr_o  <= mem_line_addr(wr_cand_ent_i.line);
+        m_awsize_o  <= wr_cand_ent_i.narrow ? SizeNarrow : SizeLine;
       end else if (m_awready_i) begin
         m_awvalid_o <= 1'b0;
       end
@@ -252,11 +285,13 @@ module svr_msch_issue
       beat_write_o  <= 1'b0;
       beat_narrow_o <= 1'b0;
       beat_part_o   <= '0;
+      beat_prio_o   <= PrioShare;
     end else begin
       beat_valid_o  <= rd_launch_o || wr_launch_o;
       beat_write_o  <= wr_launch_o;
       beat_narrow_o <= launch_narrow;
       beat_part_o   <= launch_part;
+      beat_prio_o   <= launch_prio;
     end
   end
 

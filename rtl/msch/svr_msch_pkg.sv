@@ -12,22 +12,66 @@ package svr_msch_pkg;
   // Every client owns a fixed range of read and write entries, so a client
   // never waits for another client's entries. Client 0 is the host path,
   // whose writes hold credits and may merge.
-  localparam int unsigned NumClient = 2;
+  localparam int unsigned NumClient = 5;
   localparam int unsigned ClientHost = 0;
   localparam int unsigned ClientMdc = 1;
+  localparam int unsigned ClientAlloc = 2;
+  localparam int unsigned ClientTier = 3;
+  localparam int unsigned ClientRpk = 4;
 
   localparam int unsigned RdIdxW = $clog2(RdqDepth);
   localparam int unsigned WrIdxW = $clog2(WrqDepth);
 
-  localparam int unsigned RdBase[NumClient] = '{0, RdqHostMax};
-  localparam int unsigned RdSize[NumClient] = '{RdqHostMax, RdqDepth - RdqHostMax};
-  localparam int unsigned WrBase[NumClient] = '{0, WrqHostMax};
-  localparam int unsigned WrSize[NumClient] = '{WrqHostMax, WrqDepth - WrqHostMax};
+  localparam int unsigned RdSize[NumClient] = '{
+      RdqHostMax, RdqMdcNum, RdqAllocNum, RdqTierNum, RdqRpkNum
+  };
+  localparam int unsigned RdBase[NumClient] = '{
+      0,
+      RdqHostMax,
+      RdqHostMax + RdqMdcNum,
+      RdqHostMax + RdqMdcNum + RdqAllocNum,
+      RdqHostMax + RdqMdcNum + RdqAllocNum + RdqTierNum
+  };
+  localparam int unsigned WrSize[NumClient] = '{
+      WrqHostMax, WrqMdcNum, WrqAllocNum, WrqTierNum, WrqRpkNum
+  };
+  localparam int unsigned WrBase[NumClient] = '{
+      0,
+      WrqHostMax,
+      WrqHostMax + WrqMdcNum,
+      WrqHostMax + WrqMdcNum + WrqAllocNum,
+      WrqHostMax + WrqMdcNum + WrqAllocNum + WrqTierNum
+  };
 
   function automatic logic in_range(input int unsigned idx, input int unsigned base,
                                     input int unsigned size);
     return idx >= base && idx < base + size;
   endfunction
+
+  // Folded line address for the read-queue compare
+  localparam int unsigned RdKeyW = 16;
+
+  function automatic logic [RdKeyW-1:0] rd_key(input logic [MemLineW-1:0] line);
+    return line[RdKeyW-1:0] ^ RdKeyW'(line[MemLineW-1:RdKeyW]);
+  endfunction
+
+  // Beats of a two-beat line, from a host read context
+  /* verilator lint_off UNUSEDSIGNAL */  // only the beat fields are read
+  function automatic logic first_beat(input logic [CtxW-1:0] ctx);
+    svr_rdctx_t rdctx;
+    rdctx = svr_rdctx_t'(ctx);
+    return rdctx.two_beat && !rdctx.second;
+  endfunction
+
+  function automatic logic second_beat(input logic [CtxW-1:0] ctx);
+    svr_rdctx_t rdctx;
+    rdctx = svr_rdctx_t'(ctx);
+    return rdctx.two_beat && rdctx.second;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A store of at most this many bits is kept in flops
+  localparam int unsigned SmallStoreBits = 2048;
 
   // RAM words per client, rounded up to a whole register-file macro
   function automatic int unsigned ram_words(input int unsigned size);
@@ -51,17 +95,20 @@ package svr_msch_pkg;
   localparam int unsigned RowBitsW = 5;
   localparam int unsigned WqLevelW = 7;
 
-  // Selection levels, highest first
-  localparam int unsigned NumLevel = 8;
+  // Selection levels, highest first. Aged entries and the second beats of
+  // two-beat lines bypass the select.
+  localparam int unsigned NumLevel = 7;
   localparam int unsigned LevelW = 3;
   localparam int unsigned LvlUrgent = 0;
-  localparam int unsigned LvlOld = 1;
-  localparam int unsigned LvlShareHit = 2;
-  localparam int unsigned LvlShare = 3;
-  localparam int unsigned LvlExcessHit = 4;
-  localparam int unsigned LvlExcess = 5;
-  localparam int unsigned LvlBgHit = 6;
-  localparam int unsigned LvlBg = 7;
+  localparam int unsigned LvlShareHit = 1;
+  localparam int unsigned LvlShare = 2;
+  localparam int unsigned LvlExcessHit = 3;
+  localparam int unsigned LvlExcess = 4;
+  localparam int unsigned LvlBgHit = 5;
+  localparam int unsigned LvlBg = 6;
+
+  // Responses of merged writes waiting for a cycle without a BRESP
+  localparam int unsigned MrespDepth = 4;
 
   // Cycles a forwarded line may wait behind returning reads before reads stop
   localparam int unsigned FwdWaitMax = 8;
@@ -105,6 +152,8 @@ package svr_msch_pkg;
     logic              wait_wr;  // waits for the BRESP of write wr_idx
     logic              fwd;      // takes its data from write wr_idx
     logic [WrIdxW-1:0] wr_idx;
+    logic              link;     // second beat of the line whose first beat is link_idx
+    logic [RdIdxW-1:0] link_idx;
   } svr_msch_rd_cmt_t;
 
   typedef struct packed {

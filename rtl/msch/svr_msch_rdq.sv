@@ -11,7 +11,9 @@ module svr_msch_rdq
     input logic [AgeW-1:0] age_max_i,
 
     // allocation
+    /* verilator lint_off UNUSEDSIGNAL */  // a client may have no read entries
     input  logic [NumClient-1:0]             alloc_take_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [NumClient-1:0]             alloc_avail_o,
     output logic [NumClient-1:0][RdIdxW-1:0] alloc_idx_o,
 
@@ -39,9 +41,13 @@ module svr_msch_rdq
 
     // selection and launch
     output logic          [NumLevel-1:0][RdqDepth-1:0] level_o,
+    input  logic                                       pick_valid_i,
     input  logic          [  RdIdxW-1:0]               pick_idx_i,
-    output logic                                       pick_elig_o,
-    output svr_msch_ent_t                              pick_ent_o,
+    output logic                                       cand_valid_o,
+    output logic          [  RdIdxW-1:0]               cand_idx_o,
+    output logic                                       cand_old_o,
+    output logic                                       cand_pair_o,
+    output svr_msch_ent_t                              cand_ent_o,
     input  logic                                       launch_i,
     output logic                                       waiting_o,
 
@@ -70,6 +76,9 @@ module svr_msch_rdq
   logic          [RdqDepth-1:0]             fwd_q;
   logic          [RdqDepth-1:0]             blk_q;
   logic          [RdqDepth-1:0]             old_q;
+  logic          [RdqDepth-1:0]             aged_q;
+  logic          [RdqDepth-1:0]             link_q;
+  logic          [RdqDepth-1:0][RdIdxW-1:0] link_idx_q;
   logic          [RdqDepth-1:0][WrIdxW-1:0] widx_q;
   logic          [RdqDepth-1:0][WrIdxW-1:0] blk_widx_q;
   logic          [RdqDepth-1:0][  AgeW-1:0] age_q;
@@ -80,13 +89,16 @@ module svr_msch_rdq
   logic          [RdqDepth-1:0]             fwd_take_vec;
   logic          [RdqDepth-1:0]             elig;
   logic          [RdqDepth-1:0]             claim_any;
+  logic          [RdqDepth-1:0]             aged_set;
+  logic                                     pair_valid_q;
+  logic          [  RdIdxW-1:0]             pair_idx_q;
 
   always_comb begin
     done_vec                = '0;
     launch_vec              = '0;
     fwd_take_vec            = '0;
     done_vec[done_idx_i]    = done_valid_i;
-    launch_vec[pick_idx_i]  = launch_i;
+    launch_vec[cand_idx_o]  = launch_i;
     fwd_take_vec[fwd_idx_o] = fwd_take_i && fwd_valid_o;
   end
 
@@ -104,35 +116,43 @@ module svr_msch_rdq
   // Allocators, one per client range
   // ==========================================================================
   for (genvar c = 0; c < NumClient; c++) begin : g_alloc
-    logic [RdIdxW-1:0] local_idx;
-    logic [RdSize[c]-1:0] release_vec;
+    if (RdSize[c] == 0) begin : g_none
+      assign alloc_avail_o[c] = 1'b0;
+      assign alloc_idx_o[c]   = '0;
+    end else begin : g_range
+      localparam int unsigned LocalW = RdSize[c] > 1 ? $clog2(RdSize[c]) : 1;
 
-    assign release_vec = done_vec[RdBase[c]+:RdSize[c]];
+      logic [LocalW-1:0] local_idx;
 
-    svr_msch_alloc #(
-        .Size(RdSize[c])
-    ) u_alloc (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .take_i   (alloc_take_i[c]),
-        .release_i(release_vec),
-        .avail_o  (alloc_avail_o[c]),
-        .idx_o    (local_idx[$clog2(RdSize[c])-1:0])
-    );
+      svr_msch_alloc #(
+          .Size(RdSize[c])
+      ) u_alloc (
+          .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
+          .take_i   (alloc_take_i[c]),
+          .release_i(done_vec[RdBase[c]+:RdSize[c]]),
+          .avail_o  (alloc_avail_o[c]),
+          .idx_o    (local_idx)
+      );
 
-    if ($clog2(RdSize[c]) < RdIdxW) begin : g_pad
-      assign local_idx[RdIdxW-1:$clog2(RdSize[c])] = '0;
+      assign alloc_idx_o[c] = RdIdxW'(RdBase[c] + int'(local_idx));
     end
-    assign alloc_idx_o[c] = RdIdxW'(RdBase[c]) + local_idx;
   end
 
   // ==========================================================================
   // Address compare
   // ==========================================================================
+  // Only a write uses the read matches, to wait for older reads of its line,
+  // so a folded key is enough: a false match only delays the write.
+  logic [RdqDepth-1:0][RdKeyW-1:0] key;
+
   always_comb begin
+    for (int i = 0; i < RdqDepth; i++) begin
+      key[i] = rd_key(ent_q[i].line);
+    end
     for (int c = 0; c < NumClient; c++) begin
       for (int i = 0; i < RdqDepth; i++) begin
-        cmp_match_o[c][i] = valid_q[i] && ent_q[i].line == cmp_line_i[c];
+        cmp_match_o[c][i] = valid_q[i] && key[i] == rd_key(cmp_line_i[c]);
       end
     end
   end
@@ -148,6 +168,9 @@ module svr_msch_rdq
       fwd_q      <= '0;
       blk_q      <= '0;
       old_q      <= '0;
+      aged_q     <= '0;
+      link_q     <= '0;
+      link_idx_q <= '0;
       widx_q     <= '0;
       blk_widx_q <= '0;
       age_q      <= '0;
@@ -159,6 +182,9 @@ module svr_msch_rdq
           age_q[i] <= age_q[i] + 1'b1;
         end
         old_q[i] <= valid_q[i] && !issued_q[i] && age_q[i] >= age_max_i;
+        if (aged_set[i]) begin
+          aged_q[i] <= 1'b1;
+        end
 
         // open rows
         if (row_upd_valid_i && ent_q[i].bank == row_upd_bank_i) begin
@@ -180,6 +206,7 @@ module svr_msch_rdq
 
         if (launch_vec[i] || fwd_take_vec[i]) begin
           issued_q[i] <= 1'b1;
+          aged_q[i]   <= 1'b0;
         end
 
         if (done_vec[i]) begin
@@ -197,9 +224,17 @@ module svr_msch_rdq
           widx_q[cmt_i[c].idx]   <= cmt_i[c].wr_idx;
           age_q[cmt_i[c].idx]    <= '0;
           old_q[cmt_i[c].idx]    <= 1'b0;
+          aged_q[cmt_i[c].idx]   <= 1'b0;
+          link_q[cmt_i[c].idx]   <= 1'b0;
           ent_q[cmt_i[c].idx]    <= cmt_i[c].ent;
           blk_q[cmt_i[c].idx]    <= claim_any[cmt_i[c].idx];
         end
+      end
+
+      // second beat of a two-beat line, linked to its first
+      if (cmt_i[ClientHost].valid && cmt_i[ClientHost].link) begin
+        link_q[cmt_i[ClientHost].link_idx]     <= 1'b1;
+        link_idx_q[cmt_i[ClientHost].link_idx] <= cmt_i[ClientHost].idx;
       end
     end
   end
@@ -210,38 +245,60 @@ module svr_msch_rdq
   logic           [NumClient-1:0] meta_sel_q;
   svr_msch_meta_t [NumClient-1:0] meta_rd_data;
 
+  // One store per client, so that every lane can commit in every cycle.
+  // The small ranges are kept in flops.
   for (genvar c = 0; c < NumClient; c++) begin : g_meta
-    localparam int unsigned Words = ram_words(RdSize[c]);
-    localparam int unsigned AddrW = $clog2(Words);
+    if (RdSize[c] == 0) begin : g_none
+      assign meta_rd_data[c] = '0;
+      assign meta_sel_q[c]   = 1'b0;
+    end else begin : g_range
+      localparam int unsigned Words = RdSize[c] * MetaW > SmallStoreBits ? ram_words(RdSize[c])
+                                                                           : RdSize[c];
+      localparam int unsigned AddrW = Words > 1 ? $clog2(Words) : 1;
 
-    logic             in_range_wr;
-    logic             in_range_rd;
-    logic [AddrW-1:0] wr_addr;
-    logic [AddrW-1:0] rd_addr;
+      logic             in_range_rd;
+      logic [AddrW-1:0] wr_addr;
+      logic [AddrW-1:0] rd_addr;
 
-    assign in_range_rd = in_range(int'(meta_rd_idx_i), RdBase[c], RdSize[c]);
-    assign in_range_wr = cmt_i[c].valid;
-    assign wr_addr = AddrW'(int'(cmt_i[c].idx) - int'(RdBase[c]));
-    assign rd_addr = AddrW'(int'(meta_rd_idx_i) - int'(RdBase[c]));
+      assign in_range_rd = in_range(int'(meta_rd_idx_i), RdBase[c], RdSize[c]);
+      assign wr_addr = AddrW'(int'(cmt_i[c].idx) - int'(RdBase[c]));
+      assign rd_addr = AddrW'(int'(meta_rd_idx_i) - int'(RdBase[c]));
 
-    svr_ram_1r1w #(
-        .Words(Words),
-        .Width(MetaW)
-    ) u_meta_ram (
-        .clk_i    (clk_i),
-        .rd_en_i  (meta_rd_en_i && in_range_rd),
-        .rd_addr_i(rd_addr),
-        .rd_data_o(meta_rd_data[c]),
-        .wr_en_i  (in_range_wr),
-        .wr_addr_i(wr_addr),
-        .wr_data_i(cmt_i[c].meta)
-    );
+      if (RdSize[c] * MetaW > SmallStoreBits) begin : g_ram
+        svr_ram_1r1w #(
+            .Words(Words),
+            .Width(MetaW)
+        ) u_meta_ram (
+            .clk_i    (clk_i),
+            .rd_en_i  (meta_rd_en_i && in_range_rd),
+            .rd_addr_i(rd_addr),
+            .rd_data_o(meta_rd_data[c]),
+            .wr_en_i  (cmt_i[c].valid),
+            .wr_addr_i(wr_addr),
+            .wr_data_i(cmt_i[c].meta)
+        );
+      end else begin : g_flops
+        svr_msch_meta_t mem_q[Words];
+        svr_msch_meta_t rd_data_q;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        meta_sel_q[c] <= 1'b0;
-      end else if (meta_rd_en_i) begin
-        meta_sel_q[c] <= in_range_rd;
+        always_ff @(posedge clk_i) begin
+          if (cmt_i[c].valid) begin
+            mem_q[wr_addr] <= cmt_i[c].meta;
+          end
+          if (meta_rd_en_i && in_range_rd) begin
+            rd_data_q <= mem_q[rd_addr];
+          end
+        end
+
+        assign meta_rd_data[c] = rd_data_q;
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          meta_sel_q[c] <= 1'b0;
+        end else if (meta_rd_en_i) begin
+          meta_sel_q[c] <= in_range_rd;
+        end
       end
     end
   end
@@ -264,22 +321,169 @@ module svr_msch_rdq
     level_o = '0;
     for (int i = 0; i < RdqDepth; i++) begin
       if (elig[i]) begin
-        if (old_q[i]) begin
-          level_o[LvlOld][i] = 1'b1;
-        end else begin
-          unique case (ent_q[i].prio)
-            PrioShare:  level_o[ent_q[i].row_hit ? LvlShareHit : LvlShare][i] = 1'b1;
-            PrioExcess: level_o[ent_q[i].row_hit ? LvlExcessHit : LvlExcess][i] = 1'b1;
-            default:    level_o[ent_q[i].row_hit ? LvlBgHit : LvlBg][i] = 1'b1;
-          endcase
-        end
+        unique case (ent_q[i].prio)
+          PrioShare:  level_o[ent_q[i].row_hit ? LvlShareHit : LvlShare][i] = 1'b1;
+          PrioExcess: level_o[ent_q[i].row_hit ? LvlExcessHit : LvlExcess][i] = 1'b1;
+          default:    level_o[ent_q[i].row_hit ? LvlBgHit : LvlBg][i] = 1'b1;
+        endcase
       end
     end
   end
 
-  assign pick_elig_o = elig[pick_idx_i];
-  assign pick_ent_o  = ent_q[pick_idx_i];
-  assign waiting_o   = |(valid_q & ~issued_q & ~fwd_q);
+  assign waiting_o = |(valid_q & ~issued_q & ~fwd_q);
+
+  // ==========================================================================
+  // Aged entries, oldest first
+  // ==========================================================================
+  // An entry turns old age_max cycles after its commit. With age_max held,
+  // each client commits at most one entry per cycle, so each client's aged
+  // entries enter its FIFO in commit order. The oldest head of the client
+  // FIFOs is offered ahead of the select. A head that issued through the
+  // select is dropped from its FIFO.
+  logic                             old_valid_q;
+  logic [RdIdxW-1:0]                old_idx_q;
+  logic [NumClient-1:0]             head_valid;
+  logic [NumClient-1:0][RdIdxW-1:0] head_idx;
+
+  for (genvar c = 0; c < NumClient; c++) begin : g_age
+    if (RdSize[c] == 0) begin : g_none
+      assign head_valid[c] = 1'b0;
+      assign head_idx[c]   = '0;
+    end else begin : g_range
+      logic [RdSize[c]-1:0] ripe;
+      logic [RdSize[c]-1:0] set_local;
+      logic                 push;
+      logic [RdIdxW-1:0]    push_idx;
+      logic                 fifo_ready;
+      logic                 fifo_valid;
+      logic [RdIdxW-1:0]    fifo_head;
+      logic                 stale;
+
+      assign ripe = old_q[RdBase[c]+:RdSize[c]] & ~aged_q[RdBase[c]+:RdSize[c]]
+          & ~fwd_q[RdBase[c]+:RdSize[c]] & ~issued_q[RdBase[c]+:RdSize[c]];
+
+      // lowest ripe entry of the range
+      always_comb begin
+        push      = 1'b0;
+        push_idx  = '0;
+        set_local = '0;
+        for (int i = RdSize[c] - 1; i >= 0; i--) begin
+          if (ripe[i]) begin
+            push      = 1'b1;
+            push_idx  = RdIdxW'(RdBase[c] + i);
+            set_local = '0;
+            set_local[i] = fifo_ready;
+          end
+        end
+      end
+
+      assign aged_set[RdBase[c]+:RdSize[c]] = set_local;
+
+      /* verilator lint_off UNUSEDSIGNAL */  // occupancy is not needed
+      logic [$clog2(RdSize[c]+1)-1:0] fifo_count;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      svr_fifo #(
+          .Width(RdIdxW),
+          .Depth(RdSize[c])
+      ) u_age_fifo (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .in_valid_i (push),
+          .in_ready_o (fifo_ready),
+          .in_data_i  (push_idx),
+          .out_valid_o(fifo_valid),
+          .out_ready_i(stale || take[c]),
+          .out_data_o (fifo_head),
+          .count_o    (fifo_count)
+      );
+
+      assign stale         = fifo_valid && !aged_q[fifo_head];
+      assign head_valid[c] = fifo_valid && aged_q[fifo_head];
+      assign head_idx[c]   = fifo_head;
+    end
+  end
+
+  // The oldest live head moves to the old slot when the slot is empty,
+  // stale, or launched in this cycle, so that aged entries can launch in
+  // consecutive cycles. The lowest client wins a tie.
+  logic                 slot_free;
+  logic                 best_found;
+  logic [RdIdxW-1:0]    best_idx;
+  logic [NumClient-1:0] best_client;
+  /* verilator lint_off UNUSEDSIGNAL */  // a client may have no read entries
+  logic [NumClient-1:0] take;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign slot_free = !old_valid_q || !aged_q[old_idx_q] || (launch_i && cand_old_o);
+
+  always_comb begin
+    logic [AgeW-1:0] best_age;
+    best_found  = 1'b0;
+    best_age    = '0;
+    best_idx    = '0;
+    best_client = '0;
+    for (int c = 0; c < NumClient; c++) begin
+      if (head_valid[c] && (!best_found || age_q[head_idx[c]] > best_age)) begin
+        best_found  = 1'b1;
+        best_age    = age_q[head_idx[c]];
+        best_idx    = head_idx[c];
+        best_client = '0;
+        best_client[c] = 1'b1;
+      end
+    end
+  end
+
+  assign take = slot_free ? best_client : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_valid_q <= 1'b0;
+      old_idx_q   <= '0;
+    end else if (slot_free) begin
+      old_valid_q <= best_found;
+      old_idx_q   <= best_idx;
+    end
+  end
+
+  // ==========================================================================
+  // Candidate: second beat, then aged entry, then the select
+  // ==========================================================================
+  logic pair_ok;
+  logic old_ok;
+
+  assign pair_ok = pair_valid_q && elig[pair_idx_q];
+  assign old_ok  = old_valid_q && elig[old_idx_q] && aged_q[old_idx_q];
+
+  always_comb begin
+    cand_pair_o = 1'b0;
+    cand_old_o  = 1'b0;
+    if (pair_ok) begin
+      cand_idx_o   = pair_idx_q;
+      cand_valid_o = 1'b1;
+      cand_pair_o  = 1'b1;
+    end else if (old_ok) begin
+      cand_idx_o   = old_idx_q;
+      cand_valid_o = 1'b1;
+      cand_old_o   = 1'b1;
+    end else begin
+      cand_idx_o   = pick_idx_i;
+      cand_valid_o = pick_valid_i && elig[pick_idx_i];
+    end
+  end
+
+  assign cand_ent_o = ent_q[cand_idx_o];
+
+  // the launch of a first beat offers its second beat in the next cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_valid_q <= 1'b0;
+      pair_idx_q   <= '0;
+    end else begin
+      pair_valid_q <= launch_i && link_q[cand_idx_o];
+      pair_idx_q   <= link_idx_q[cand_idx_o];
+    end
+  end
 
   // ==========================================================================
   // Forwarding pick

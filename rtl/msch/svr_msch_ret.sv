@@ -48,6 +48,11 @@ module svr_msch_ret
     output logic           [WrIdxW-1:0] free_idx_o,
     input  svr_msch_meta_t              free_meta_i,
 
+    // responses of merged writes
+    input  logic           mresp_valid_i,
+    input  svr_msch_meta_t mresp_meta_i,
+    output logic           mresp_room_o,
+
     // broadcasts
     output logic     rd_valid_o,
     output svr_drd_t rd_o,
@@ -201,6 +206,32 @@ module svr_msch_ret
   // ==========================================================================
   // Write response
   // ==========================================================================
+  // A merged write's response waits in a small FIFO for a cycle without a
+  // BRESP. Merges stop while it is full.
+  logic           mresp_out_valid;
+  svr_msch_meta_t mresp_out_meta;
+  logic           mresp_pop;
+  /* verilator lint_off UNUSEDSIGNAL */  // occupancy is not needed
+  logic [$clog2(MrespDepth+1)-1:0] mresp_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign mresp_pop = mresp_out_valid && !b_valid_q;
+
+  svr_fifo #(
+      .Width(MetaW),
+      .Depth(MrespDepth)
+  ) u_mresp_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (mresp_valid_i),
+      .in_ready_o (mresp_room_o),
+      .in_data_i  (mresp_meta_i),
+      .out_valid_o(mresp_out_valid),
+      .out_ready_i(mresp_pop),
+      .out_data_o (mresp_out_meta),
+      .count_o    (mresp_count)
+  );
+
   assign free_o     = b_valid_q;
   assign free_idx_o = b_id_q;
 
@@ -208,7 +239,7 @@ module svr_msch_ret
     if (!rst_ni) begin
       wr_valid_o <= 1'b0;
     end else begin
-      wr_valid_o <= b_valid_q;
+      wr_valid_o <= b_valid_q || mresp_out_valid;
     end
   end
 
@@ -217,6 +248,10 @@ module svr_msch_ret
       wr_o.tag  <= free_meta_i.tag;
       wr_o.ctx  <= free_meta_i.ctx;
       wr_o.resp <= b_resp_q;
+    end else if (mresp_out_valid) begin
+      wr_o.tag  <= mresp_out_meta.tag;
+      wr_o.ctx  <= mresp_out_meta.ctx;
+      wr_o.resp <= RespOkay;
     end
   end
 

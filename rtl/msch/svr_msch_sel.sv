@@ -12,6 +12,7 @@ module svr_msch_sel
     input  logic                       rst_ni,
     input  logic [NumLevel-1:0][N-1:0] level_i,
     input  logic                       taken_i,
+    input  logic [    IdxW-1:0]        taken_idx_i,
     output logic                       pick_valid_o,
     output logic [    IdxW-1:0]        pick_idx_o,
     output logic [  LevelW-1:0]        pick_level_o
@@ -58,15 +59,15 @@ module svr_msch_sel
       last_idx_q   <= '0;
     end else begin
       cand_q       <= cand_d;
-      last_valid_q <= taken_i && pick_valid_o;
-      last_idx_q   <= pick_idx_o;
+      last_valid_q <= taken_i;
+      last_idx_q   <= taken_idx_i;
     end
   end
 
   // ==========================================================================
   // Stage 2: first level, then first group
   // ==========================================================================
-  // Stage 1 ran before the previous pick was marked, so that entry is
+  // Stage 1 ran before the previous launch was marked, so that entry is
   // skipped here in favour of the second candidate of its group.
   always_comb begin
     logic              found;

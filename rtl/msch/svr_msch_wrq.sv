@@ -29,14 +29,23 @@ module svr_msch_wrq
     output logic [WrqDepth-1:0] cov_lo_o,
     output logic [WrqDepth-1:0] cov_hi_o,
 
+    // write data of the lanes other than the host, stored at acceptance
+    /* verilator lint_off UNUSEDSIGNAL */  // the host lane stores its line in stage E3
+    input svr_msch_wline_t [NumClient-1:0] e0_wline_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // commit from stage E2
     input  svr_msch_wr_cmt_t [NumClient-1:0]             cmt_i,
-    input  svr_msch_wline_t  [NumClient-1:0]             cmt_wline_i,
+    input  svr_msch_wline_t                              cmt_wline_i,
     input  logic             [NumClient-1:0]             merge_rsv_i,
     output logic             [NumClient-1:0]             rsv_yield_o,
     input  logic             [NumClient-1:0]             urgent_set_i,
     input  logic             [NumClient-1:0]             fwd_inc_i,
     input  logic             [NumClient-1:0][WrIdxW-1:0] rd_widx_i,
+
+    // response of a write merged into a newer one
+    output logic           mresp_valid_o,
+    output svr_msch_meta_t mresp_meta_o,
 
     // reads done
     input logic              rd_cnt_dec_i,
@@ -52,9 +61,15 @@ module svr_msch_wrq
 
     // selection and launch
     output logic            [NumLevel-1:0][WrqDepth-1:0] level_o,
+    input  logic                                         pick_valid_i,
     input  logic            [  WrIdxW-1:0]               pick_idx_i,
-    output logic                                         pick_ok_o,
-    output svr_msch_ent_t                                pick_ent_o,
+    input  logic                                         pick_urgent_i,
+    output logic                                         cand_valid_o,
+    output logic            [  WrIdxW-1:0]               cand_idx_o,
+    output logic                                         cand_ok_o,
+    output logic                                         cand_urgent_o,
+    output logic                                         cand_old_o,
+    output svr_msch_ent_t                                cand_ent_o,
     input  logic                                         launch_i,
     output logic                                         wdata_valid_o,
     output svr_msch_wline_t                              wdata_o,
@@ -90,6 +105,8 @@ module svr_msch_wrq
   logic            [ WrqDepth-1:0]             cov_lo_q;
   logic            [ WrqDepth-1:0]             cov_hi_q;
   logic            [ WrqDepth-1:0]             old_q;
+  logic            [ WrqDepth-1:0]             aged_q;
+  logic            [ WrqDepth-1:0]             aged_set;
   logic            [ WrqDepth-1:0][WrIdxW-1:0] waw_idx_q;
   logic            [ WrqDepth-1:0][  CntW-1:0] rd_cnt_q;
   logic            [ WrqDepth-1:0][  CntW-1:0] fwd_cnt_q;
@@ -105,22 +122,20 @@ module svr_msch_wrq
   logic            [NumClient-1:0]             merge_release;
   logic            [NumClient-1:0][WrIdxW-1:0] merge_release_idx;
 
-  // stage E3: write data store
-  logic            [NumClient-1:0]             e3_valid_q;
-  logic            [NumClient-1:0]             e3_merge_q;
-  logic            [NumClient-1:0][WrIdxW-1:0] e3_idx_q;
-  svr_msch_wline_t [NumClient-1:0]             e3_wline_q;
-  logic            [NumClient-1:0]             e3_valid;
-  logic            [NumClient-1:0][WrIdxW-1:0] e3_idx;
-  svr_msch_wline_t [NumClient-1:0]             e3_store;
-  logic            [NumClient-1:0]             e3_cov_lo;
-  logic            [NumClient-1:0]             e3_cov_hi;
+  // stage E3 of the host lane: write data store
+  logic                                        e3_valid_q;
+  logic                                        e3_merge_q;
+  logic            [   WrIdxW-1:0]             e3_idx_q;
+  svr_msch_wline_t                             e3_wline_q;
+  svr_msch_wline_t                             e3_store;
+  logic                                        e3_cov_lo;
+  logic                                        e3_cov_hi;
 
   always_comb begin
     free_vec = '0;
     launch_vec = '0;
     free_vec[free_idx_i] = free_i;
-    launch_vec[pick_idx_i] = launch_i;
+    launch_vec[cand_idx_o] = launch_i;
   end
 
   assign valid_o  = valid_q;
@@ -220,6 +235,7 @@ module svr_msch_wrq
       cov_lo_q  <= '0;
       cov_hi_q  <= '0;
       old_q     <= '0;
+      aged_q    <= '0;
       waw_idx_q <= '0;
       rd_cnt_q  <= '0;
       fwd_cnt_q <= '0;
@@ -232,6 +248,9 @@ module svr_msch_wrq
           age_q[i] <= age_q[i] + 1'b1;
         end
         old_q[i] <= valid_q[i] && !issued_q[i] && age_q[i] >= age_max_i;
+        if (aged_set[i]) begin
+          aged_q[i] <= 1'b1;
+        end
 
         if (row_upd_valid_i && ent_q[i].bank == row_upd_bank_i) begin
           ent_q[i].row_hit <= (ent_q[i].row == row_upd_row_i) != row_upd_capped_i;
@@ -244,6 +263,7 @@ module svr_msch_wrq
         if (launch_vec[i]) begin
           issued_q[i] <= 1'b1;
           urgent_q[i] <= 1'b0;
+          aged_q[i]   <= 1'b0;
         end
 
         if (free_vec[i]) begin
@@ -252,13 +272,11 @@ module svr_msch_wrq
         end
       end
 
-      // data store done, exact coverage known
-      for (int c = 0; c < NumClient; c++) begin
-        if (e3_valid[c]) begin
-          busy_q[e3_idx[c]]   <= 1'b0;
-          cov_lo_q[e3_idx[c]] <= e3_cov_lo[c];
-          cov_hi_q[e3_idx[c]] <= e3_cov_hi[c];
-        end
+      // host data store done, exact coverage known
+      if (e3_valid_q) begin
+        busy_q[e3_idx_q]   <= 1'b0;
+        cov_lo_q[e3_idx_q] <= e3_cov_lo;
+        cov_hi_q[e3_idx_q] <= e3_cov_hi;
       end
 
       // commits
@@ -271,9 +289,9 @@ module svr_msch_wrq
           // coverage of the halves either write filled alone, until the
           // merged strobes are known
           cov_lo_q[cmt_i[c].idx] <= cmt_i[c].cov_lo
-              || (e3_valid[c] && e3_idx[c] == cmt_i[c].idx ? e3_cov_lo[c] : cov_lo_q[cmt_i[c].idx]);
+              || (e3_valid_q && e3_idx_q == cmt_i[c].idx ? e3_cov_lo : cov_lo_q[cmt_i[c].idx]);
           cov_hi_q[cmt_i[c].idx] <= cmt_i[c].cov_hi
-              || (e3_valid[c] && e3_idx[c] == cmt_i[c].idx ? e3_cov_hi[c] : cov_hi_q[cmt_i[c].idx]);
+              || (e3_valid_q && e3_idx_q == cmt_i[c].idx ? e3_cov_hi : cov_hi_q[cmt_i[c].idx]);
         end else if (cmt_i[c].valid) begin
           valid_q[cmt_i[c].idx]   <= 1'b1;
           issued_q[cmt_i[c].idx]  <= 1'b0;
@@ -282,12 +300,14 @@ module svr_msch_wrq
           waw_q[cmt_i[c].idx]     <= cmt_i[c].wait_wr;
           waw_idx_q[cmt_i[c].idx] <= cmt_i[c].wait_idx;
           urgent_q[cmt_i[c].idx]  <= 1'b0;
-          busy_q[cmt_i[c].idx]    <= 1'b1;
+          // only the host lane stores its line after the commit
+          busy_q[cmt_i[c].idx]    <= c == ClientHost;
           cov_lo_q[cmt_i[c].idx]  <= cmt_i[c].cov_lo;
           cov_hi_q[cmt_i[c].idx]  <= cmt_i[c].cov_hi;
           rd_cnt_q[cmt_i[c].idx]  <= cmt_i[c].rd_cnt;
           age_q[cmt_i[c].idx]     <= '0;
           old_q[cmt_i[c].idx]     <= 1'b0;
+          aged_q[cmt_i[c].idx]    <= 1'b0;
           ent_q[cmt_i[c].idx]     <= cmt_i[c].ent;
           meta_q[cmt_i[c].idx]    <= cmt_i[c].meta;
         end
@@ -318,12 +338,18 @@ module svr_msch_wrq
     end
   end
 
+  // The older write of a merge is answered at once: its bytes now travel
+  // in the newer entry, which gives the line its BRESP.
+  assign mresp_valid_o = cmt_i[ClientHost].valid && cmt_i[ClientHost].merge;
+  assign mresp_meta_o  = meta_q[cmt_i[ClientHost].idx];
+
   // ==========================================================================
-  // Write data store, one RAM per client
+  // Write data store, one per client
   // ==========================================================================
-  // Each client writes only its own RAM, in stage E3, so one write port per
-  // RAM is enough. A merge reads the older line in E2 and writes the merged
-  // line back in E3.
+  // Every client writes only its own store, so one write port is enough.
+  // The host lane writes in stage E3, because a merge reads the older line
+  // in E2 and writes the merged line back in E3. The other lanes never merge
+  // and write their line at acceptance.
   typedef enum logic [1:0] {
     RamIdle,
     RamMerge,
@@ -331,45 +357,44 @@ module svr_msch_wrq
     RamFwd
   } ram_use_e;
 
-  logic            [NumClient-1:0]             launch_here;
-  logic            [NumClient-1:0]             fwd_here;
-  logic            [NumClient-1:0]             fwd_free;
-  logic            [NumClient-1:0]             fwd_ok;
-  ram_use_e        [NumClient-1:0]             ram_use_q;
-  svr_msch_wline_t [NumClient-1:0]             ram_rd_data;
-  logic            [NumClient-1:0]             last_valid_q;
-  logic            [NumClient-1:0][WrIdxW-1:0] last_idx_q;
-  svr_msch_wline_t [NumClient-1:0]             last_wline_q;
-  logic            [NumClient-1:0]             pick_here;
+  logic            [NumClient-1:0] cand_here;
+  logic            [NumClient-1:0] launch_here;
+  logic            [NumClient-1:0] fwd_here;
+  logic            [NumClient-1:0] fwd_ok;
+  ram_use_e        [NumClient-1:0] ram_use_q;
+  svr_msch_wline_t [NumClient-1:0] ram_rd_data;
+  logic                            cand_elig;
 
   for (genvar c = 0; c < NumClient; c++) begin : g_data
-    localparam int unsigned Words = ram_words(WrSize[c]);
-    localparam int unsigned AddrW = $clog2(Words);
+    localparam bit Small = WrSize[c] * WLineW <= SmallStoreBits;
+    localparam int unsigned Words = Small ? WrSize[c] : ram_words(WrSize[c]);
+    localparam int unsigned AddrW = Words > 1 ? $clog2(Words) : 1;
 
-    logic                        rd_en;
-    logic            [AddrW-1:0] rd_addr;
-    ram_use_e                    ram_use;
-    svr_msch_wline_t             older;
-    svr_msch_wline_t             merged;
+    logic             rd_en;
+    logic [AddrW-1:0] rd_addr;
+    logic             wr_en;
+    logic [AddrW-1:0] wr_addr;
+    svr_msch_wline_t  wr_data;
+    ram_use_e         ram_use;
 
-    assign pick_here[c] = in_range(int'(pick_idx_i), WrBase[c], WrSize[c]);
+    assign cand_here[c] = in_range(int'(cand_idx_o), WrBase[c], WrSize[c]);
     assign fwd_here[c] = in_range(int'(fwd_req_idx_i), WrBase[c], WrSize[c]);
-    assign launch_here[c] = launch_i && pick_here[c];
-    assign fwd_free[c] = !merge_rsv_i[c] && !launch_here[c];
-    assign fwd_ok[c] = fwd_req_i && fwd_here[c] && fwd_free[c] && !busy_q[fwd_req_idx_i];
-    assign rsv_yield_o[c] = merge_rsv_i[c] && ((pick_here[c] && elig[pick_idx_i])
+    assign launch_here[c] = launch_i && cand_here[c];
+    assign fwd_ok[c] = fwd_req_i && fwd_here[c] && !merge_rsv_i[c] && !launch_here[c]
+        && !busy_q[fwd_req_idx_i];
+    assign rsv_yield_o[c] = merge_rsv_i[c] && ((cand_here[c] && cand_elig)
         || (fwd_req_i && fwd_here[c] && !busy_q[fwd_req_idx_i]));
 
     // read port: merge, then launch, then forwarding
     always_comb begin
       ram_use = RamIdle;
       rd_addr = '0;
-      if (cmt_i[c].valid && cmt_i[c].merge) begin
+      if (c == ClientHost && cmt_i[c].valid && cmt_i[c].merge) begin
         ram_use = RamMerge;
         rd_addr = AddrW'(int'(cmt_i[c].idx) - int'(WrBase[c]));
       end else if (launch_here[c]) begin
         ram_use = RamLaunch;
-        rd_addr = AddrW'(int'(pick_idx_i) - int'(WrBase[c]));
+        rd_addr = AddrW'(int'(cand_idx_o) - int'(WrBase[c]));
       end else if (fwd_ok[c]) begin
         ram_use = RamFwd;
         rd_addr = AddrW'(int'(fwd_req_idx_i) - int'(WrBase[c]));
@@ -377,18 +402,44 @@ module svr_msch_wrq
     end
     assign rd_en = ram_use != RamIdle;
 
-    svr_ram_1r1w #(
-        .Words(Words),
-        .Width(WLineW)
-    ) u_data_ram (
-        .clk_i    (clk_i),
-        .rd_en_i  (rd_en),
-        .rd_addr_i(rd_addr),
-        .rd_data_o(ram_rd_data[c]),
-        .wr_en_i  (e3_valid[c]),
-        .wr_addr_i(AddrW'(int'(e3_idx[c]) - int'(WrBase[c]))),
-        .wr_data_i(e3_store[c])
-    );
+    if (c == ClientHost) begin : g_host_wr
+      assign wr_en   = e3_valid_q;
+      assign wr_addr = AddrW'(int'(e3_idx_q) - int'(WrBase[c]));
+      assign wr_data = e3_store;
+    end else begin : g_lane_wr
+      assign wr_en   = alloc_take_i[c];
+      assign wr_addr = AddrW'(int'(alloc_idx_o[c]) - int'(WrBase[c]));
+      assign wr_data = e0_wline_i[c];
+    end
+
+    if (Small) begin : g_flops
+      svr_msch_wline_t mem_q[Words];
+      svr_msch_wline_t rd_data_q;
+
+      always_ff @(posedge clk_i) begin
+        if (wr_en) begin
+          mem_q[wr_addr] <= wr_data;
+        end
+        if (rd_en) begin
+          rd_data_q <= mem_q[rd_addr];
+        end
+      end
+
+      assign ram_rd_data[c] = rd_data_q;
+    end else begin : g_ram
+      svr_ram_1r1w #(
+          .Words(Words),
+          .Width(WLineW)
+      ) u_data_ram (
+          .clk_i    (clk_i),
+          .rd_en_i  (rd_en),
+          .rd_addr_i(rd_addr),
+          .rd_data_o(ram_rd_data[c]),
+          .wr_en_i  (wr_en),
+          .wr_addr_i(wr_addr),
+          .wr_data_i(wr_data)
+      );
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -398,66 +449,70 @@ module svr_msch_wrq
       end
     end
 
-    // stage E3: new line, or older line merged under the newer strobes
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        e3_valid_q[c] <= 1'b0;
-        e3_merge_q[c] <= 1'b0;
-        e3_idx_q[c]   <= '0;
-      end else begin
-        e3_valid_q[c] <= cmt_i[c].valid;
-        e3_merge_q[c] <= cmt_i[c].merge;
-        e3_idx_q[c]   <= cmt_i[c].idx;
-      end
+    // a merged write gives its own entry back at once
+    assign merge_release[c]     = c == ClientHost && cmt_i[c].valid && cmt_i[c].merge;
+    assign merge_release_idx[c] = cmt_i[c].own_idx;
+  end
+
+  // ==========================================================================
+  // Host stage E3: new line, or older line merged under the newer strobes
+  // ==========================================================================
+  logic                last_valid_q;
+  logic [WrIdxW-1:0]   last_idx_q;
+  svr_msch_wline_t     last_wline_q;
+  svr_msch_wline_t     older;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e3_valid_q <= 1'b0;
+      e3_merge_q <= 1'b0;
+      e3_idx_q   <= '0;
+    end else begin
+      e3_valid_q <= cmt_i[ClientHost].valid;
+      e3_merge_q <= cmt_i[ClientHost].merge;
+      e3_idx_q   <= cmt_i[ClientHost].idx;
     end
+  end
 
-    always_ff @(posedge clk_i) begin
-      if (cmt_i[c].valid) begin
-        e3_wline_q[c] <= cmt_wline_i[c];
-      end
+  always_ff @(posedge clk_i) begin
+    if (cmt_i[ClientHost].valid) begin
+      e3_wline_q <= cmt_wline_i;
     end
+  end
 
-    // the RAM returns the old line when E3 wrote it in the cycle of the read
-    assign older = (last_valid_q[c] && last_idx_q[c] == e3_idx_q[c]) ? last_wline_q[c]
-                                                                     : ram_rd_data[c];
+  // the RAM returns the old line when E3 wrote it in the cycle of the read
+  assign older = (last_valid_q && last_idx_q == e3_idx_q) ? last_wline_q
+                                                          : ram_rd_data[ClientHost];
 
-    always_comb begin
-      merged = e3_wline_q[c];
-      if (e3_merge_q[c]) begin
-        for (int b = 0; b < MemStrbW; b++) begin
-          if (!e3_wline_q[c].strb[b]) begin
-            merged.data[8*b+:8] = older.data[8*b+:8];
-            merged.strb[b]      = older.strb[b];
-          end
+  always_comb begin
+    e3_store = e3_wline_q;
+    if (e3_merge_q) begin
+      for (int b = 0; b < MemStrbW; b++) begin
+        if (!e3_wline_q.strb[b]) begin
+          e3_store.data[8*b+:8] = older.data[8*b+:8];
+          e3_store.strb[b]      = older.strb[b];
         end
       end
     end
+  end
 
-    assign e3_valid[c]  = e3_valid_q[c];
-    assign e3_idx[c]    = e3_idx_q[c];
-    assign e3_store[c]  = merged;
-    assign e3_cov_lo[c] = &merged.strb[MemStrbW/2-1:0];
-    assign e3_cov_hi[c] = &merged.strb[MemStrbW-1:MemStrbW/2];
+  assign e3_cov_lo = &e3_store.strb[MemStrbW/2-1:0];
+  assign e3_cov_hi = &e3_store.strb[MemStrbW-1:MemStrbW/2];
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        last_valid_q[c] <= 1'b0;
-        last_idx_q[c]   <= '0;
-      end else begin
-        last_valid_q[c] <= e3_valid[c];
-        last_idx_q[c]   <= e3_idx[c];
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+      last_idx_q   <= '0;
+    end else begin
+      last_valid_q <= e3_valid_q;
+      last_idx_q   <= e3_idx_q;
     end
+  end
 
-    always_ff @(posedge clk_i) begin
-      if (e3_valid[c]) begin
-        last_wline_q[c] <= merged;
-      end
+  always_ff @(posedge clk_i) begin
+    if (e3_valid_q) begin
+      last_wline_q <= e3_store;
     end
-
-    // a merged write gives its own entry back at once
-    assign merge_release[c]     = cmt_i[c].valid && cmt_i[c].merge;
-    assign merge_release_idx[c] = cmt_i[c].own_idx;
   end
 
   // ==========================================================================
@@ -469,7 +524,7 @@ module svr_msch_wrq
     fwd_data_valid_o = 1'b0;
     fwd_data_o       = '0;
     fwd_gnt_o        = 1'b0;
-    pick_ok_o        = 1'b0;
+    cand_ok_o        = 1'b0;
     for (int c = 0; c < NumClient; c++) begin
       if (ram_use_q[c] == RamLaunch) begin
         wdata_valid_o = 1'b1;
@@ -482,13 +537,11 @@ module svr_msch_wrq
       if (fwd_ok[c]) begin
         fwd_gnt_o = 1'b1;
       end
-      if (pick_here[c] && !merge_rsv_i[c]) begin
-        pick_ok_o = elig[pick_idx_i];
+      if (cand_here[c] && !merge_rsv_i[c]) begin
+        cand_ok_o = cand_valid_o;
       end
     end
   end
-
-  assign pick_ent_o = ent_q[pick_idx_i];
 
   // ==========================================================================
   // Selection levels
@@ -506,8 +559,6 @@ module svr_msch_wrq
       if (elig[i]) begin
         if (urgent_q[i]) begin
           level_o[LvlUrgent][i] = 1'b1;
-        end else if (old_q[i]) begin
-          level_o[LvlOld][i] = 1'b1;
         end else begin
           unique case (ent_q[i].prio)
             PrioShare:  level_o[ent_q[i].row_hit ? LvlShareHit : LvlShare][i] = 1'b1;
@@ -526,6 +577,133 @@ module svr_msch_wrq
       pending_o <= (WrIdxW + 1)'($countones(valid_q & ~issued_q));
     end
   end
+
+  // ==========================================================================
+  // Aged entries, oldest first
+  // ==========================================================================
+  // Same scheme as the read queue: one FIFO of aged entries per client in
+  // commit order, the oldest head offered after an urgent write.
+  logic                             old_valid_q;
+  logic [WrIdxW-1:0]                old_idx_q;
+  logic [NumClient-1:0]             head_valid;
+  logic [NumClient-1:0][WrIdxW-1:0] head_idx;
+
+  for (genvar c = 0; c < NumClient; c++) begin : g_age
+    logic [WrSize[c]-1:0] ripe;
+    logic [WrSize[c]-1:0] set_local;
+    logic                 push;
+    logic [WrIdxW-1:0]    push_idx;
+    logic                 fifo_ready;
+    logic                 fifo_valid;
+    logic [WrIdxW-1:0]    fifo_head;
+    logic                 stale;
+    /* verilator lint_off UNUSEDSIGNAL */  // occupancy is not needed
+    logic [$clog2(WrSize[c]+1)-1:0] fifo_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign ripe = old_q[WrBase[c]+:WrSize[c]] & ~aged_q[WrBase[c]+:WrSize[c]]
+        & ~issued_q[WrBase[c]+:WrSize[c]];
+
+    always_comb begin
+      push      = 1'b0;
+      push_idx  = '0;
+      set_local = '0;
+      for (int i = WrSize[c] - 1; i >= 0; i--) begin
+        if (ripe[i]) begin
+          push         = 1'b1;
+          push_idx     = WrIdxW'(WrBase[c] + i);
+          set_local    = '0;
+          set_local[i] = fifo_ready;
+        end
+      end
+    end
+
+    assign aged_set[WrBase[c]+:WrSize[c]] = set_local;
+
+    svr_fifo #(
+        .Width(WrIdxW),
+        .Depth(WrSize[c])
+    ) u_age_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (push),
+        .in_ready_o (fifo_ready),
+        .in_data_i  (push_idx),
+        .out_valid_o(fifo_valid),
+        .out_ready_i(stale || take[c]),
+        .out_data_o (fifo_head),
+        .count_o    (fifo_count)
+    );
+
+    assign stale         = fifo_valid && !aged_q[fifo_head];
+    assign head_valid[c] = fifo_valid && aged_q[fifo_head];
+    assign head_idx[c]   = fifo_head;
+  end
+
+  // The oldest live head moves to the old slot when the slot is empty,
+  // stale, or launched in this cycle, so that aged entries can launch in
+  // consecutive cycles. The lowest client wins a tie.
+  logic                 slot_free;
+  logic                 best_found;
+  logic [WrIdxW-1:0]    best_idx;
+  logic [NumClient-1:0] best_client;
+  logic [NumClient-1:0] take;
+
+  assign slot_free = !old_valid_q || !aged_q[old_idx_q] || (launch_i && cand_old_o);
+
+  always_comb begin
+    logic [AgeW-1:0] best_age;
+    best_found  = 1'b0;
+    best_age    = '0;
+    best_idx    = '0;
+    best_client = '0;
+    for (int c = 0; c < NumClient; c++) begin
+      if (head_valid[c] && (!best_found || age_q[head_idx[c]] > best_age)) begin
+        best_found  = 1'b1;
+        best_age    = age_q[head_idx[c]];
+        best_idx    = head_idx[c];
+        best_client = '0;
+        best_client[c] = 1'b1;
+      end
+    end
+  end
+
+  assign take = slot_free ? best_client : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_valid_q <= 1'b0;
+      old_idx_q   <= '0;
+    end else if (slot_free) begin
+      old_valid_q <= best_found;
+      old_idx_q   <= best_idx;
+    end
+  end
+
+  // ==========================================================================
+  // Candidate: urgent write, then aged entry, then the select
+  // ==========================================================================
+  logic old_ok;
+
+  assign old_ok = old_valid_q && elig[old_idx_q] && aged_q[old_idx_q];
+
+  always_comb begin
+    cand_urgent_o = 1'b0;
+    cand_old_o    = 1'b0;
+    if (pick_valid_i && pick_urgent_i) begin
+      cand_idx_o    = pick_idx_i;
+      cand_urgent_o = 1'b1;
+    end else if (old_ok) begin
+      cand_idx_o = old_idx_q;
+      cand_old_o = 1'b1;
+    end else begin
+      cand_idx_o = pick_idx_i;
+    end
+  end
+
+  assign cand_elig    = elig[cand_idx_o];
+  assign cand_valid_o = cand_old_o || (pick_valid_i && cand_elig);
+  assign cand_ent_o   = ent_q[cand_idx_o];
 
   // ==========================================================================
   // Write response
