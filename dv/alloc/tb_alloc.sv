@@ -19,7 +19,7 @@ module tb_alloc;
   // Clock, reset, DUT
   // ==========================================================================
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   longint unsigned cycle = 0;
 
   always #5 clk = ~clk;
@@ -715,12 +715,13 @@ module tb_alloc;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     init_cfg();
+    #1;
     reset_dut();
     run_test();
     if (err_valid === 1'bx) fail("error output unknown");
     $display("%s: %0d allocations, %0d refusals (%0d not confirmed), %0d takes, %0d reads, %0d writes",
              test_name, m_allocs, m_fails, m_lenient, m_takes, ms_reads, ms_writes);
-    $display("TEST PASSED: %s", test_name);
+    if (!failed) $display("TEST PASSED: %s", test_name);
     $finish;
   end
 

@@ -458,6 +458,34 @@ task automatic test_reset();
   read_stacks(1'b1);
 endtask
 
+// Random traffic with stack errors injected on random stacks
+task automatic test_random_err();
+  m_exact = 1'b0;
+  setup_parts(150, 400);
+  take_pct = 20;
+  for (int round = 0; round < 6; round++) begin
+    int list;
+    int stk;
+    // shared stacks and the chunk lists of partition 2 move lines often
+    list = $urandom_range(3) == 0 ? 2 : ListShared;
+    stk = (list == ListShared && $urandom_range(2) == 0) ? list :
+          NumList + 2 * list + $urandom_range(1);
+    if (rd_err_stack < 0 && round % 2 == 0) rd_err_stack = stk;
+    if (wr_err_stack < 0 && round % 2 == 1) wr_err_stack = stk;
+    traffic(1500, 4);
+  end
+  take_pct = 0;
+  rd_err_stack = -1;
+  wr_err_stack = -1;
+  wait_idle();
+  free_all(4);
+  wait_idle(300);
+  do_sync();
+  read_stacks(1'b0);
+  $display("%s: %0d stack errors logged", test_name, err_log.size());
+  if (err_log.size() == 0) fail("no stack error was injected");
+endtask
+
 task automatic run_test();
   case (test_name)
     "alloc_random":     test_random();
@@ -472,6 +500,7 @@ task automatic run_test();
     "alloc_sync":       test_sync();
     "alloc_offer":      test_offer();
     "alloc_reset":      test_reset();
+    "alloc_random_err": test_random_err();
     default:            fail("unknown test");
   endcase
 endtask

@@ -111,6 +111,10 @@ module svr_alloc
   svr_arsp_t   [1:0][NumEng-1:0] pool_rsp;
 
   for (genvar e = 0; e < NumEng; e++) begin : g_eng
+    /* verilator lint_off UNUSEDSIGNAL */  // ready comes from the count already
+    logic [1:0] fifo_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     svr_fifo #(
         .Width($bits(svr_areq_t)),
         .Depth(2)
@@ -123,7 +127,7 @@ module svr_alloc
         .out_valid_o(head_valid[e]),
         .out_ready_i(head_pop[e]),
         .out_data_o (head[e]),
-        .count_o    ()
+        .count_o    (fifo_count)
     );
 
     assign eng_alloc_req_ready_o[e] = fifo_ready[e] && live_q;
@@ -443,6 +447,11 @@ module svr_alloc
   logic [PoolCntW-1:0] lost_q;
   logic [FrameCntW-1:0] frame_avail_q;
   logic [PoolCntW-1:0] chunk_avail_q;
+  logic [31:0]         sel_frame;
+  logic [31:0]         sel_chunk;
+
+  assign sel_frame = 32'(csr_alloc_sel_i);
+  assign sel_chunk = 32'(csr_alloc_sel_i) - FrameStk;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -455,12 +464,12 @@ module svr_alloc
       chunk_avail_q <= avail[PoolChunk];
       count_q       <= '0;
       lost_q        <= '0;
-      if (csr_alloc_sel_i < StackW'(FrameStk)) begin
-        count_q <= frame_depth[csr_alloc_sel_i[$clog2(FrameStk)-1:0]];
-        lost_q  <= frame_lost[csr_alloc_sel_i[$clog2(FrameStk)-1:0]];
-      end else if (csr_alloc_sel_i < StackW'(FrameStk + ChunkStk)) begin
-        count_q <= chunk_depth[$clog2(ChunkStk)'(csr_alloc_sel_i - StackW'(FrameStk))];
-        lost_q  <= chunk_lost[$clog2(ChunkStk)'(csr_alloc_sel_i - StackW'(FrameStk))];
+      if (sel_frame < FrameStk) begin
+        count_q <= frame_depth[sel_frame[$clog2(FrameStk)-1:0]];
+        lost_q  <= frame_lost[sel_frame[$clog2(FrameStk)-1:0]];
+      end else if (sel_chunk < ChunkStk) begin
+        count_q <= chunk_depth[sel_chunk[$clog2(ChunkStk)-1:0]];
+        lost_q  <= chunk_lost[sel_chunk[$clog2(ChunkStk)-1:0]];
       end
     end
   end

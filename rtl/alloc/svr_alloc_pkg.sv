@@ -11,8 +11,6 @@ package svr_alloc_pkg;
   // ==========================================================================
   localparam int unsigned FrameStk   = NumList;                // one stack per list
   localparam int unsigned ChunkStk   = 2 * NumList;            // two halves per list
-  localparam int unsigned FillMark   = StackLineEnt / 2;       // fill below this many on chip
-  localparam int unsigned SpillMark  = 3 * StackLineEnt / 2;   // spill at this many on chip
   localparam int unsigned AcctW      = PoolCntW + 2;           // signed accounting counters
   localparam int unsigned ErrFifoNum = 4;                      // stack errors waiting per pool
 

@@ -10,7 +10,7 @@ module svr_alloc_pool
     parameter  int unsigned StkBase = 0,
     parameter  int unsigned Head    = MoveHeadFrames,
     parameter  int unsigned LineEnt = StackLineEnt,
-    localparam int unsigned NumHalf = IsChunk ? 2 : 1,
+    localparam int unsigned NumHalf = (IsChunk != 0) ? 2 : 1,
     localparam int unsigned NumStk  = NumList * NumHalf,
     localparam int unsigned StkW    = $clog2(NumStk)
 ) (
@@ -323,7 +323,9 @@ module svr_alloc_pool
   logic [NumPart-1:0]           reb_to_own;
   logic [NumPart-1:0][StkW-1:0] reb_src;
   logic [NumPart-1:0][StkW-1:0] reb_dst;
+  /* verilator lint_off UNUSEDSIGNAL */  // the arbiter's index output is used
   logic [NumPart-1:0]           reb_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [  PartW-1:0]           reb_idx;
   logic                         reb_any;
   logic                         reb_go;
@@ -513,6 +515,7 @@ module svr_alloc_pool
   step_t [NumPart-1:0] part_du;
   step_t [NumPart-1:0] part_dx;
   step_t               owed_change;
+  step_t               a_step;
   step_t               pop_dx;
   step_t               push_dx;
   acct_t               a_change;
@@ -544,7 +547,8 @@ module svr_alloc_pool
                     owed_step(x_ge_m1[push_part], x_ge_0[push_part], x_ge_1[push_part],
                               x_ge_2[push_part], push_dx);
     end
-    a_change = AcctW'(pop_dsh + push_dsh - owed_change);
+    a_step   = pop_dsh + push_dsh - owed_change;
+    a_change = AcctW'(a_step);
   end
 
   // ==========================================================================
@@ -702,7 +706,9 @@ module svr_alloc_pool
   // It is masked for a cycle after any event on its partition, and shared
   // offers after any loss of shared availability, because the plan is
   // registered.
+  /* verilator lint_off UNUSEDSIGNAL */  // constant in the chunk pool
   logic [NumPart-1:0] offer_ok_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   if (IsChunk == 0) begin : g_offer
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -772,17 +778,18 @@ module svr_alloc_pool
   // Stack errors
   // ==========================================================================
   svr_err_t         stack_err;
-  logic [ListW-1:0] err_list;
+  logic [     31:0] err_list;
   /* verilator lint_off UNUSEDSIGNAL */  // a full queue drops the report
   logic             err_in_ready;
+  logic [$clog2(ErrFifoNum+1)-1:0] err_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign err_list = ListW'(stack_err_stk >> (NumHalf - 1));
+  assign err_list = 32'(stack_err_stk) >> (NumHalf - 1);
 
   always_comb begin
     stack_err        = '0;
     stack_err.code   = ErrStack;
-    stack_err.part   = err_list < ListW'(NumPart) ? PartW'(err_list) : '0;
+    stack_err.part   = err_list < NumPart ? err_list[PartW-1:0] : '0;
     stack_err.region = '0;
     stack_err.addr   = HostAddrW'(stack_err_addr);
   end
@@ -801,7 +808,7 @@ module svr_alloc_pool
       .out_valid_o(err_valid_o),
       .out_ready_i(err_ready_i),
       .out_data_o (err_o),
-      .count_o    ()
+      .count_o    (err_count)
   );
 
 endmodule

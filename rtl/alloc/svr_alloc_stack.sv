@@ -19,7 +19,9 @@ module svr_alloc_stack
     input logic clk_i,
     input logic rst_ni,
 
+    /* verilator lint_off UNUSEDSIGNAL */  // only the stack area fields
     input svr_pool_cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // top of stack, one pop and one push per cycle
     input  logic                                pop_i,
@@ -68,8 +70,6 @@ module svr_alloc_stack
   localparam logic [TopCntW-1:0] LineFull = TopCntW'(LineEnt);
   localparam logic [TopCntW-1:0] FillAt = TopCntW'(LineEnt / 2);
   localparam logic [TopCntW-1:0] SpillAt = TopCntW'(3 * LineEnt / 2);
-  localparam logic [StackW-1:0] TagLast = StackW'(StkBase + NumStk - 1);
-  localparam logic [StackW-1:0] TagFirst = StackW'(StkBase);
 
   typedef enum logic [2:0] {
     XIdle,
@@ -162,13 +162,14 @@ module svr_alloc_stack
   logic [     CtxW-1:0]              rsp_wr_ctx_q;
   logic                              rd_mine;
   logic                              wr_mine;
+  logic [                  31:0]     rd_off;
+  logic [                  31:0]     wr_off;
 
-  assign rd_mine = msch_rd_valid_i && msch_rd_i.tag.src == SrcAlloc &&
-                   msch_rd_i.tag.idx[StackW-1:0] >= TagFirst &&
-                   msch_rd_i.tag.idx[StackW-1:0] <= TagLast;
-  assign wr_mine = msch_wr_valid_i && msch_wr_i.tag.src == SrcAlloc &&
-                   msch_wr_i.tag.idx[StackW-1:0] >= TagFirst &&
-                   msch_wr_i.tag.idx[StackW-1:0] <= TagLast;
+  // Offsets below the pool's first stack wrap and fail the range check
+  assign rd_off  = 32'(msch_rd_i.tag.idx) - StkBase;
+  assign wr_off  = 32'(msch_wr_i.tag.idx) - StkBase;
+  assign rd_mine = msch_rd_valid_i && msch_rd_i.tag.src == SrcAlloc && rd_off < NumStk;
+  assign wr_mine = msch_wr_valid_i && msch_wr_i.tag.src == SrcAlloc && wr_off < NumStk;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -182,7 +183,7 @@ module svr_alloc_stack
 
   always_ff @(posedge clk_i) begin
     if (rd_mine) begin
-      rsp_rd_stk_q <= StkW'(msch_rd_i.tag.idx[StackW-1:0] - TagFirst);
+      rsp_rd_stk_q <= rd_off[StkW-1:0];
       rsp_rd_err_q <= msch_rd_i.resp != RespOkay;
       rsp_rd_ctx_q <= msch_rd_i.ctx;
       for (int unsigned k = 0; k < LineEnt; k++) begin
@@ -190,7 +191,7 @@ module svr_alloc_stack
       end
     end
     if (wr_mine) begin
-      rsp_wr_stk_q <= StkW'(msch_wr_i.tag.idx[StackW-1:0] - TagFirst);
+      rsp_wr_stk_q <= wr_off[StkW-1:0];
       rsp_wr_err_q <= msch_wr_i.resp != RespOkay;
       rsp_wr_ctx_q <= msch_wr_i.ctx;
     end
@@ -198,9 +199,10 @@ module svr_alloc_stack
 
   // fill completion writes every bank, so pushes wait that cycle
   logic fill_wr;
-  logic [LineCntW-1:0] fill_line;
+  logic fill_slot;
 
-  assign fill_line = line_q[rsp_rd_stk_q] - 1'b1;
+  // the filled line sits below the lowest line on chip, in the other slot
+  assign fill_slot = !line_q[rsp_rd_stk_q][0];
   assign fill_wr = rsp_rd_valid_q && !rsp_rd_err_q && fill_busy_q[rsp_rd_stk_q] &&
                    !fill_cancel_q[rsp_rd_stk_q] && !stop_q[rsp_rd_stk_q];
   assign wr_busy_o = rsp_rd_valid_q;
@@ -218,9 +220,12 @@ module svr_alloc_stack
   logic        [NumStk-1:0]       fill_need;
   logic        [NumStk-1:0]       spill_need;
   logic        [NumStk-1:0]       mirror_need;
+  /* verilator lint_off UNUSEDSIGNAL */  // the arbiters' index outputs are used
   logic        [NumStk-1:0]       fill_gnt;
   logic        [NumStk-1:0]       spill_gnt;
   logic        [NumStk-1:0]       mirror_gnt;
+  logic        [NumStk-1:0]       refresh_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [    StkW-1:0]     fill_idx;
   logic        [    StkW-1:0]     spill_idx;
   logic        [    StkW-1:0]     mirror_idx;
@@ -332,7 +337,7 @@ module svr_alloc_stack
         end
         XAddrLine: begin
           xs_q    <= XSend;
-          xaddr_q <= xaddr_q + {xline_q, {LineOffW{1'b0}}};
+          xaddr_q <= xaddr_q + MemAddrW'({xline_q, {LineOffW{1'b0}}});
         end
         XSend: begin
           if (xfer_ready_i) begin
@@ -352,10 +357,10 @@ module svr_alloc_stack
 
   // Request
   logic [PartW-1:0] xpart;
-  logic [ListW-1:0] xlist;
+  logic [     31:0] xlist;
 
-  assign xlist = ListW'(xstk_q >> (NumHalf - 1));
-  assign xpart = xlist < ListW'(NumPart) ? PartW'(xlist) : '0;
+  assign xlist = 32'(xstk_q) >> (NumHalf - 1);
+  assign xpart = xlist < NumPart ? xlist[PartW-1:0] : '0;
 
   always_comb begin
     xfer_valid_o            = xs_q == XSend;
@@ -380,7 +385,6 @@ module svr_alloc_stack
   // Refresh of the top entry after a pop
   // ==========================================================================
   logic [NumStk-1:0] refresh_req;
-  logic [NumStk-1:0] refresh_gnt;
   logic [  StkW-1:0] refresh_idx;
   logic              refresh_any;
   logic              refresh_rd;
@@ -441,7 +445,7 @@ module svr_alloc_stack
     wr_data = '0;
     if (fill_wr) begin
       wr_en   = '1;
-      wr_addr = {rsp_rd_stk_q, fill_line[0]};
+      wr_addr = {rsp_rd_stk_q, fill_slot};
       wr_data = rsp_rd_ent_q;
     end else if (push_i) begin
       wr_en[push_pos[EntIdxW-1:0]]   = 1'b1;
@@ -455,7 +459,9 @@ module svr_alloc_stack
   logic [NumStk-1:0] stop_now;
   logic              err_now;
   logic [  StkW-1:0] err_stk;
+  /* verilator lint_off UNUSEDSIGNAL */  // the context carries the line address
   logic [  CtxW-1:0] err_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     stop_now = '0;
@@ -516,25 +522,6 @@ module svr_alloc_stack
         depth_n     = depth_q[j] + PoolCntW'(push_j) - PoolCntW'(pop_j);
         oncnt_n     = oncnt_q[j] + TopCntW'(push_j) - TopCntW'(pop_j);
 
-        // top entry
-        if (push_j) begin
-          top_q[j]       <= push_data_i;
-          top_valid_q[j] <= 1'b1;
-          refresh_q[j]   <= 1'b0;
-        end else if (pop_j) begin
-          top_valid_q[j] <= 1'b0;
-          refresh_q[j]   <= oncnt_n != '0;
-        end else if (refresh_ret_q && refresh_stk_q == StkW'(j) && !top_valid_q[j]) begin
-          top_q[j]       <= rd_data[refresh_bank_q];
-          top_valid_q[j] <= 1'b1;
-        end else if (fill_wr && rsp_rd_stk_q == StkW'(j) && oncnt_q[j] == '0) begin
-          top_q[j]       <= rsp_rd_ent_q[LineEnt-1];
-          top_valid_q[j] <= 1'b1;
-        end
-        if (refresh_rd && refresh_idx == StkW'(j)) begin
-          refresh_q[j] <= 1'b0;
-        end
-
         // fill completion
         if (fill_done_j) begin
           fill_busy_q[j]   <= 1'b0;
@@ -565,6 +552,25 @@ module svr_alloc_stack
         end
         if (pick_spill && spill_idx == StkW'(j)) begin
           spill_busy_q[j] <= 1'b1;
+        end
+
+        // top entry
+        if (push_j) begin
+          top_q[j]       <= push_data_i;
+          top_valid_q[j] <= 1'b1;
+          refresh_q[j]   <= 1'b0;
+        end else if (pop_j) begin
+          top_valid_q[j] <= 1'b0;
+          refresh_q[j]   <= oncnt_n != '0;  // after any fill of this cycle
+        end else if (refresh_ret_q && refresh_stk_q == StkW'(j) && !top_valid_q[j] && !stop_q[j]) begin
+          top_q[j]       <= rd_data[refresh_bank_q];
+          top_valid_q[j] <= 1'b1;
+        end else if (fill_wr && rsp_rd_stk_q == StkW'(j) && oncnt_q[j] == '0) begin
+          top_q[j]       <= rsp_rd_ent_q[LineEnt-1];
+          top_valid_q[j] <= 1'b1;
+        end
+        if (refresh_rd && refresh_idx == StkW'(j)) begin
+          refresh_q[j] <= 1'b0;
         end
 
         // mirror writes for sync

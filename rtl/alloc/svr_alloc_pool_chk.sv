@@ -1,0 +1,182 @@
+// ============================================================================
+// svr_alloc_pool_chk.sv : accounting and ownership assertions of one pool
+// ============================================================================
+
+/* verilator lint_off SYNCASYNCNET */  // assertions sample the reset
+module svr_alloc_pool_chk
+  import svr_pkg::*;
+  import svr_alloc_pkg::*;
+#(
+    parameter  int unsigned IsChunk = 0,
+    localparam int unsigned NumHalf = (IsChunk != 0) ? 2 : 1,
+    localparam int unsigned NumStk  = NumList * NumHalf,
+    localparam int unsigned StkW    = $clog2(NumStk)
+) (
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input logic        [ NumStk-1:0][PoolCntW-1:0]   depth_o,
+    input logic        [ NumStk-1:0][PoolCntW-1:0]   lost_o,
+    input logic        [NumPart-1:0][PoolCntW-1:0]   used_q,
+    input logic        [NumPart-1:0][PoolCntW-1:0]   rsv_q,
+    input logic        [NumPart-1:0][PoolCntW-1:0]   quota_q,
+    input logic signed [NumPart-1:0][AcctW-1:0]      mr_q,
+    input logic signed [NumPart-1:0][AcctW-1:0]      mq_q,
+    input logic signed [NumPart-1:0][AcctW-1:0]      x_q,
+    input logic signed              [AcctW-1:0]      a_q,
+    input logic signed [NumPart-1:0][AcctW-1:0]      own_depth_sum,
+    input logic signed              [AcctW-1:0]      shared_depth_sum,
+    input logic                                      hold_q,
+    input logic                                      push_valid_i,
+    input logic                                      push_ready_o,
+    input logic                                      pop,
+    input logic        [   StkW-1:0]                 pop_stk,
+    input logic                                      push,
+    input logic        [   StkW-1:0]                 push_stk,
+    input logic        [ChunkPtrW-1:0]               push_data,
+    input logic        [ NumStk-1:0]                 top_valid,
+    input logic        [ NumStk-1:0][ChunkPtrW-1:0]  top,
+    input logic        [ NumStk-1:0]                 space,
+    input logic        [ NumStk-1:0]                 stopped,
+    input logic                                      take_go,
+    input logic                                      eng_pop,
+    input logic                                      pop_acct,
+    input logic        [  PartW-1:0]                 pop_part,
+    input logic signed                [3:0]          pop_du,
+    input alloc_kind_e                               pop_kind,
+    input logic        [ NumEng-1:0]                 rsp_valid_o,
+    input svr_arsp_t   [ NumEng-1:0]                 rsp_o
+);
+
+  // ==========================================================================
+  // Conservation: free + allocated + lost == pushed
+  // ==========================================================================
+  localparam int unsigned SumW = PoolCntW + 8;
+
+  logic [SumW-1:0] pushed_q;
+  logic [SumW-1:0] total;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pushed_q <= '0;
+    end else if (push_valid_i && push_ready_o) begin
+      pushed_q <= pushed_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    total = '0;
+    for (int unsigned j = 0; j < NumStk; j++) begin
+      total = total + SumW'(depth_o[j]) + SumW'(lost_o[j]);
+    end
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      total = total + SumW'(used_q[p]);
+    end
+  end
+
+  a_conservation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) total == pushed_q)
+  else $fatal(1, "%m: a_conservation");
+
+  // ==========================================================================
+  // Stack ports
+  // ==========================================================================
+  a_pop_top :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> top_valid[pop_stk])
+  else $fatal(1, "%m: a_pop_top");
+
+  a_push_space :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push |-> space[push_stk] || (pop && pop_stk == push_stk))
+  else $fatal(1, "%m: a_push_space");
+
+  a_no_pop_in_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |-> !pop && !push)
+  else $fatal(1, "%m: a_no_pop_in_hold");
+
+  // ==========================================================================
+  // Use within quota: an allocation raises the use only below the quota, or
+  // below the reservation from the own list
+  // ==========================================================================
+  a_alloc_quota :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pop_acct && pop_du > 0 |-> used_q[pop_part] < quota_q[pop_part] ||
+                               used_q[pop_part] < rsv_q[pop_part])
+  else $fatal(1, "%m: a_alloc_quota");
+
+  // ==========================================================================
+  // Counters agree with the stacks whenever no recomputation runs
+  // ==========================================================================
+  logic              acct_ok;
+  logic signed [AcctW-1:0] owed_sum;
+
+  always_comb begin
+    acct_ok  = 1'b1;
+    owed_sum = '0;
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      if (mr_q[p] != AcctW'(rsv_q[p]) - AcctW'(used_q[p])) acct_ok = 1'b0;
+      if (mq_q[p] != AcctW'(quota_q[p]) - AcctW'(used_q[p])) acct_ok = 1'b0;
+      if (x_q[p] != mr_q[p] - own_depth_sum[p]) acct_ok = 1'b0;
+      if (!x_q[p][AcctW-1]) owed_sum = owed_sum + x_q[p];
+    end
+    if (a_q != shared_depth_sum - owed_sum) acct_ok = 1'b0;
+  end
+
+  a_accounting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !hold_q |-> acct_ok)
+  else $fatal(1, "%m: a_accounting");
+
+  // Reserved capacity is never lent: a shared allocation above the
+  // reservation needs shared entries beyond every partition's deficit
+  a_never_lent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pop_acct && pop_du > 0 && pop_kind == KindShared |-> a_q > 0)
+  else $fatal(1, "%m: a_never_lent");
+
+  // ==========================================================================
+  // Ownership of one tracked entry: the first entry handed out after reset
+  // is not handed out again until it came back through a push
+  // ==========================================================================
+  logic                 track_valid_q;
+  logic [ChunkPtrW-1:0] track_q;
+  logic                 track_out_q;
+  logic                 hand_out;
+  logic [ChunkPtrW-1:0] hand_ptr;
+
+  assign hand_out = pop && (take_go || eng_pop);
+  assign hand_ptr = top[pop_stk];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_valid_q <= 1'b0;
+      track_q       <= '0;
+      track_out_q   <= 1'b0;
+    end else begin
+      if (hand_out && !track_valid_q) begin
+        track_valid_q <= 1'b1;
+        track_q       <= hand_ptr;
+        track_out_q   <= 1'b1;
+      end else if (hand_out && hand_ptr == track_q) begin
+        track_out_q <= 1'b1;
+      end else if (push && push_data == track_q) begin
+        track_out_q <= 1'b0;
+      end
+    end
+  end
+
+  a_own_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hand_out && track_valid_q && hand_ptr == track_q |-> !track_out_q)
+  else $fatal(1, "%m: a_own_tracked");
+
+  for (genvar e = 0; e < NumEng; e++) begin : g_rsp
+    a_rsp_frame_aligned :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_valid_o[e] && rsp_o[e].ok && IsChunk == 0 |-> rsp_o[e].ptr[2:0] == '0)
+    else $fatal(1, "%m: a_rsp_frame_aligned");
+  end
+
+endmodule
+
+bind svr_alloc_pool svr_alloc_pool_chk #(
+    .IsChunk(IsChunk)
+) u_alloc_pool_chk (.*);
