@@ -240,8 +240,9 @@ A write to one of the following registers is refused when the rule in the
 table holds for the value it would write (after its strobes). A refused
 write completes with OKAY, the register keeps its value, and a command
 error is logged with code 9, PART = *p* and the offset of the register in
-``ERR_ADDR``. The rule is evaluated in the setup phase of the transfer,
-with the allocator's free counts of that cycle.
+``ERR_ADDR``. The old and new values are taken in the setup phase of the
+transfer and compared in its access phase, with the allocator's free counts
+of the access cycle.
 
 ================  ==========================================================
 Register          Refused when

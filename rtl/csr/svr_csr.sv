@@ -339,7 +339,7 @@ module svr_csr
       .alloc_used_frames_i   (alloc_used_frames_i),
       .alloc_used_chunks_i   (alloc_used_chunks_i),
       .wr_en_i               (wr_en),
-      .wr_addr_i             (addr),
+      .check_en_i            (capture && apb_pwrite_i),
       .wr_data_i             (apb_pwdata_i),
       .wr_mask_i             (wr_mask),
       .rd_en_i               (capture && !apb_pwrite_i),

@@ -27,7 +27,7 @@ module svr_csr_cnt
 
     // register access
     input  logic      wr_en_i,
-    input  csr_addr_t wr_addr_i,
+    input  logic      check_en_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only the go bit of CNT_CLEAR is decoded
     input  csr_data_t wr_data_i,
     input  csr_data_t wr_mask_i,
@@ -47,6 +47,7 @@ module svr_csr_cnt
   typedef logic [UnitsW-1:0] unit_cnt_t;
 
   logic clear;
+  logic clear_hit_q;
   logic [NumPart-1:0] rd_event;
   logic [NumPart-1:0] wr_event;
   logic [NumPart-1:0] beat_event;
@@ -67,7 +68,17 @@ module svr_csr_cnt
   // ==========================================================================
   // Events
   // ==========================================================================
-  assign clear = wr_en_i && wr_addr_i == OffCntClear && wr_mask_i[0] && wr_data_i[0];
+  // CNT_CLEAR is decoded in the setup phase, which keeps the address decode
+  // off the path into every counter
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_hit_q <= 1'b0;
+    end else if (check_en_i) begin
+      clear_hit_q <= rd_addr_i == OffCntClear && wr_mask_i[0] && wr_data_i[0];
+    end
+  end
+
+  assign clear = wr_en_i && clear_hit_q;
 
   always_comb begin
     for (int p = 0; p < NumPart; p++) begin

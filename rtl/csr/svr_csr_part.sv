@@ -20,7 +20,7 @@ module svr_csr_part
     output logic      rd_hit_o,
     output csr_data_t rd_data_o,
 
-    // write checks, made in the setup phase
+    // write checks, captured in the setup phase
     input logic                 check_en_i,
     input logic [FrameCntW-1:0] frame_avail_i,
     input logic [ PoolCntW-1:0] chunk_avail_i,
@@ -73,10 +73,15 @@ module svr_csr_part
   logic                     check_in_range;
   csr_data_t                check_old;
   csr_data_t                check_new;
+  csr_data_t                check_other;
+  logic                     check_kind_q;
+  part_reg_e                check_reg_q;
+  logic       [ ChunkW-1:0] check_old_q;
+  csr_data_t                check_new_q;
+  csr_data_t                check_other_q;
   logic       [FrameCntW:0] frame_room;
   logic       [ PoolCntW:0] chunk_room;
-  logic                     check_refuse;
-  logic                     refuse_q;
+  logic                     refuse;
 
   logic                     wr_in_range;
   logic       [  PartW-1:0] wr_part;
@@ -101,35 +106,48 @@ module svr_csr_part
   // ==========================================================================
   // Write checks
   // ==========================================================================
-  // The checks are made in the setup phase, from the address and data that
-  // the access phase will write, so the access phase only applies the result.
-  // A raised reservation is checked against the free shared capacity of that
-  // cycle.
+  // The old and new values are captured in the setup phase, from the address
+  // and data that the access phase will write, and compared in the access
+  // phase. A raised reservation is checked against the free shared capacity
+  // of the access cycle.
   assign check_in_range = check_en_i && rd_in_range;
   assign check_old = regs_q[rd_part][rd_reg];
   assign check_new = masked_write(check_old, wr_data_i, wr_mask_i & FieldMask[rd_reg]);
-  assign frame_room = (FrameCntW + 1)'(check_old[FrameW-1:0]) + (FrameCntW + 1)'(frame_avail_i);
-  assign chunk_room = (PoolCntW + 1)'(check_old[ChunkW-1:0]) + (PoolCntW + 1)'(chunk_avail_i);
-
-  always_comb begin
-    unique case (rd_reg)
-      PartFrameRsv:   check_refuse = (FrameCntW + 1)'(check_new[FrameW-1:0]) > frame_room;
-      PartChunkRsv:   check_refuse = (PoolCntW + 1)'(check_new[ChunkW-1:0]) > chunk_room;
-      PartFrameQuota: check_refuse = check_new > regs_q[rd_part][PartRingSize];
-      PartRingSize:   check_refuse = check_new < regs_q[rd_part][PartFrameQuota];
-      default:        check_refuse = 1'b0;
-    endcase
-  end
+  assign check_other = rd_reg == PartFrameQuota ? regs_q[rd_part][PartRingSize]
+                                                : regs_q[rd_part][PartFrameQuota];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      refuse_q <= 1'b0;
+      check_kind_q <= 1'b0;
     end else if (check_en_i) begin
-      refuse_q <= check_in_range && check_refuse;
+      check_kind_q <= check_in_range && rd_reg inside {PartFrameRsv, PartChunkRsv, PartFrameQuota,
+                                                       PartRingSize};
     end
   end
 
-  assign refuse_valid_o  = wr_in_range && refuse_q;
+  always_ff @(posedge clk_i) begin
+    if (check_in_range) begin
+      check_reg_q   <= rd_reg;
+      check_old_q   <= check_old[ChunkW-1:0];
+      check_new_q   <= check_new;
+      check_other_q <= check_other;
+    end
+  end
+
+  assign frame_room = (FrameCntW + 1)'(check_old_q[FrameW-1:0]) + (FrameCntW + 1)'(frame_avail_i);
+  assign chunk_room = (PoolCntW + 1)'(check_old_q[ChunkW-1:0]) + (PoolCntW + 1)'(chunk_avail_i);
+
+  always_comb begin
+    unique case (check_reg_q)
+      PartFrameRsv:   refuse = (FrameCntW + 1)'(check_new_q[FrameW-1:0]) > frame_room;
+      PartChunkRsv:   refuse = (PoolCntW + 1)'(check_new_q[ChunkW-1:0]) > chunk_room;
+      PartFrameQuota: refuse = check_new_q > check_other_q;
+      default:        refuse = check_new_q < check_other_q;
+    endcase
+    refuse = refuse && check_kind_q;
+  end
+
+  assign refuse_valid_o  = wr_in_range && refuse;
   assign refuse_o.code   = ErrCmd;
   assign refuse_o.part   = wr_part;
   assign refuse_o.region = '0;
@@ -143,7 +161,7 @@ module svr_csr_part
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           regs_q[p][r] <= ResetValue[r];
-        end else if (wr_in_range && !refuse_q && wr_part == PartW'(p)
+        end else if (wr_in_range && !refuse && wr_part == PartW'(p)
                      && wr_reg == part_reg_e'(r)) begin
           regs_q[p][r] <= masked_write(regs_q[p][r], wr_data_i, wr_mask_i & FieldMask[r]);
         end
