@@ -22,6 +22,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -170,9 +171,18 @@ def build_targets(work, test):
 
 
 def make(work, targets, timeout):
-    result = subprocess.run(["make", "--no-print-directory"] + targets, cwd=work,
-                            capture_output=True, text=True, timeout=timeout)
-    return result.returncode, result.stdout + result.stderr
+    # make runs in a session of its own, so that a time-out stops the compilers
+    # and the simulation under it as well
+    proc = subprocess.Popen(["make", "--no-print-directory"] + targets, cwd=work,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            start_new_session=True)
+    try:
+        output, _ = proc.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
+        raise
+    return proc.returncode, output
 
 
 def run_one(row, timeout, work_root):
