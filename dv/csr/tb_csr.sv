@@ -43,118 +43,118 @@ module tb_csr;
   // ==========================================================================
   // Device under test
   // ==========================================================================
-  logic                          apb_psel;
-  logic                          apb_penable;
-  logic                          apb_pwrite;
-  logic          [ ApbAddrW-1:0] apb_paddr;
-  logic          [ ApbDataW-1:0] apb_pwdata;
-  logic          [          3:0] apb_pstrb;
-  logic          [          2:0] apb_pprot;
-  logic                          apb_pready;
-  logic          [ ApbDataW-1:0] apb_prdata;
-  logic                          apb_pslverr;
-  logic                          irq;
-  svr_region_t   [NumRegion-1:0] csr_region;
-  logic          [NumRegion-1:0] region_hold;
-  logic          [NumRegion-1:0] region_busy;
-  svr_part_cfg_t [  NumPart-1:0] csr_part;
-  svr_msch_cfg_t                 msch_cfg;
-  logic                          walk_req;
-  logic                          walk_inval;
-  logic          [ MemLineW-1:0] walk_lo;
-  logic          [ MemLineW-1:0] walk_hi;
-  logic                          walk_done;
-  logic                          clear_valid;
-  logic                          clear_ready;
-  logic          [ MemLineW-1:0] clear_line;
-  logic                          clear_done;
-  logic                          disp_valid;
-  svr_lop_e                      disp_op;
-  logic          [    PartW-1:0] disp_part;
-  logic                          beat_valid;
-  logic                          beat_write;
-  logic                          beat_narrow;
-  logic          [    PartW-1:0] beat_part;
-  logic          [NumErrSrc-1:0] err_valid;
-  svr_err_t      [NumErrSrc-1:0] err;
-  logic          [NumRegion-1:0] tier_busy;
-  logic          [NumRegion-1:0] rpk_busy;
-  svr_part_pool_t [ NumPart-1:0] part_pool;
-  svr_part_tok_t [  NumPart-1:0] part_tok;
-  svr_pool_cfg_t                 pool_cfg;
-  logic                          clear_fail;
-  logic                          push_valid;
-  logic                          push_ready;
-  svr_push_t                     push;
-  logic                          push_done;
-  logic                          sync_req;
-  logic                          sync_done;
-  logic          [FrameCntW-1:0] frame_avail;
-  logic          [ PoolCntW-1:0] chunk_avail;
-  logic          [   StackW-1:0] pool_sel;
-  logic          [ PoolCntW-1:0] pool_count;
-  logic          [ PoolCntW-1:0] pool_lost;
-  logic [NumPart-1:0][FrameCntW-1:0] used_frames;
-  logic [NumPart-1:0][ PoolCntW-1:0] used_chunks;
-  svr_prio_e                     beat_prio;
+  logic                                          apb_psel;
+  logic                                          apb_penable;
+  logic                                          apb_pwrite;
+  logic           [ ApbAddrW-1:0]                apb_paddr;
+  logic           [ ApbDataW-1:0]                apb_pwdata;
+  logic           [          3:0]                apb_pstrb;
+  logic           [          2:0]                apb_pprot;
+  logic                                          apb_pready;
+  logic           [ ApbDataW-1:0]                apb_prdata;
+  logic                                          apb_pslverr;
+  logic                                          irq;
+  svr_region_t    [NumRegion-1:0]                csr_region;
+  logic           [NumRegion-1:0]                region_hold;
+  logic           [NumRegion-1:0]                region_busy;
+  svr_part_cfg_t  [  NumPart-1:0]                csr_part;
+  svr_msch_cfg_t                                 msch_cfg;
+  logic                                          walk_req;
+  logic                                          walk_inval;
+  logic           [ MemLineW-1:0]                walk_lo;
+  logic           [ MemLineW-1:0]                walk_hi;
+  logic                                          walk_done;
+  logic                                          clear_valid;
+  logic                                          clear_ready;
+  logic           [ MemLineW-1:0]                clear_line;
+  logic                                          clear_done;
+  logic                                          disp_valid;
+  svr_lop_e                                      disp_op;
+  logic           [    PartW-1:0]                disp_part;
+  logic                                          beat_valid;
+  logic                                          beat_write;
+  logic                                          beat_narrow;
+  logic           [    PartW-1:0]                beat_part;
+  logic           [NumErrSrc-1:0]                err_valid;
+  svr_err_t       [NumErrSrc-1:0]                err;
+  logic           [NumRegion-1:0]                tier_busy;
+  logic           [NumRegion-1:0]                rpk_busy;
+  svr_part_pool_t [  NumPart-1:0]                part_pool;
+  svr_part_tok_t  [  NumPart-1:0]                part_tok;
+  svr_pool_cfg_t                                 pool_cfg;
+  logic                                          clear_fail;
+  logic                                          push_valid;
+  logic                                          push_ready;
+  svr_push_t                                     push;
+  logic                                          push_done;
+  logic                                          sync_req;
+  logic                                          sync_done;
+  logic           [FrameCntW-1:0]                frame_avail;
+  logic           [ PoolCntW-1:0]                chunk_avail;
+  logic           [   StackW-1:0]                pool_sel;
+  logic           [ PoolCntW-1:0]                pool_count;
+  logic           [ PoolCntW-1:0]                pool_lost;
+  logic           [  NumPart-1:0][FrameCntW-1:0] used_frames;
+  logic           [  NumPart-1:0][ PoolCntW-1:0] used_chunks;
+  svr_prio_e                                     beat_prio;
 
   svr_csr u_dut (
-      .clk_i                 (clk),
-      .rst_ni                (rst_n),
-      .apb_psel_i            (apb_psel),
-      .apb_penable_i         (apb_penable),
-      .apb_pwrite_i          (apb_pwrite),
-      .apb_paddr_i           (apb_paddr),
-      .apb_pwdata_i          (apb_pwdata),
-      .apb_pstrb_i           (apb_pstrb),
-      .apb_pprot_i           (apb_pprot),
-      .apb_pready_o          (apb_pready),
-      .apb_prdata_o          (apb_prdata),
-      .apb_pslverr_o         (apb_pslverr),
-      .irq_o                 (irq),
-      .csr_region_o          (csr_region),
-      .csr_hif_region_hold_o (region_hold),
-      .hif_csr_region_busy_i (region_busy),
-      .tier_csr_busy_i       (tier_busy),
-      .rpk_csr_busy_i        (rpk_busy),
-      .csr_part_o            (csr_part),
-      .csr_part_pool_o       (part_pool),
-      .csr_part_tok_o        (part_tok),
-      .csr_msch_cfg_o        (msch_cfg),
-      .csr_pool_o            (pool_cfg),
-      .csr_mdc_walk_req_o    (walk_req),
-      .csr_mdc_walk_inval_o  (walk_inval),
-      .csr_mdc_walk_lo_o     (walk_lo),
-      .csr_mdc_walk_hi_o     (walk_hi),
-      .mdc_csr_walk_done_i   (walk_done),
-      .csr_mdc_clear_valid_o (clear_valid),
-      .csr_mdc_clear_ready_i (clear_ready),
-      .csr_mdc_clear_line_o  (clear_line),
-      .mdc_csr_clear_done_i  (clear_done),
-      .mdc_csr_clear_fail_i  (clear_fail),
-      .csr_alloc_push_valid_o(push_valid),
-      .csr_alloc_push_ready_i(push_ready),
-      .csr_alloc_push_o      (push),
-      .alloc_csr_push_done_i (push_done),
-      .csr_alloc_sync_req_o  (sync_req),
-      .alloc_csr_sync_done_i (sync_done),
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .apb_psel_i             (apb_psel),
+      .apb_penable_i          (apb_penable),
+      .apb_pwrite_i           (apb_pwrite),
+      .apb_paddr_i            (apb_paddr),
+      .apb_pwdata_i           (apb_pwdata),
+      .apb_pstrb_i            (apb_pstrb),
+      .apb_pprot_i            (apb_pprot),
+      .apb_pready_o           (apb_pready),
+      .apb_prdata_o           (apb_prdata),
+      .apb_pslverr_o          (apb_pslverr),
+      .irq_o                  (irq),
+      .csr_region_o           (csr_region),
+      .csr_hif_region_hold_o  (region_hold),
+      .hif_csr_region_busy_i  (region_busy),
+      .tier_csr_busy_i        (tier_busy),
+      .rpk_csr_busy_i         (rpk_busy),
+      .csr_part_o             (csr_part),
+      .csr_part_pool_o        (part_pool),
+      .csr_part_tok_o         (part_tok),
+      .csr_msch_cfg_o         (msch_cfg),
+      .csr_pool_o             (pool_cfg),
+      .csr_mdc_walk_req_o     (walk_req),
+      .csr_mdc_walk_inval_o   (walk_inval),
+      .csr_mdc_walk_lo_o      (walk_lo),
+      .csr_mdc_walk_hi_o      (walk_hi),
+      .mdc_csr_walk_done_i    (walk_done),
+      .csr_mdc_clear_valid_o  (clear_valid),
+      .csr_mdc_clear_ready_i  (clear_ready),
+      .csr_mdc_clear_line_o   (clear_line),
+      .mdc_csr_clear_done_i   (clear_done),
+      .mdc_csr_clear_fail_i   (clear_fail),
+      .csr_alloc_push_valid_o (push_valid),
+      .csr_alloc_push_ready_i (push_ready),
+      .csr_alloc_push_o       (push),
+      .alloc_csr_push_done_i  (push_done),
+      .csr_alloc_sync_req_o   (sync_req),
+      .alloc_csr_sync_done_i  (sync_done),
       .alloc_csr_frame_avail_i(frame_avail),
       .alloc_csr_chunk_avail_i(chunk_avail),
-      .csr_alloc_sel_o       (pool_sel),
-      .alloc_csr_count_i     (pool_count),
-      .alloc_csr_lost_i      (pool_lost),
-      .alloc_used_frames_i   (used_frames),
-      .alloc_used_chunks_i   (used_chunks),
-      .hif_disp_valid_i      (disp_valid),
-      .hif_disp_op_i         (disp_op),
-      .hif_disp_part_i       (disp_part),
-      .msch_csr_beat_valid_i (beat_valid),
-      .msch_csr_beat_write_i (beat_write),
-      .msch_csr_beat_narrow_i(beat_narrow),
-      .msch_csr_beat_part_i  (beat_part),
-      .msch_csr_beat_prio_i  (beat_prio),
-      .err_valid_i           (err_valid),
-      .err_i                 (err)
+      .csr_alloc_sel_o        (pool_sel),
+      .alloc_csr_count_i      (pool_count),
+      .alloc_csr_lost_i       (pool_lost),
+      .alloc_used_frames_i    (used_frames),
+      .alloc_used_chunks_i    (used_chunks),
+      .hif_disp_valid_i       (disp_valid),
+      .hif_disp_op_i          (disp_op),
+      .hif_disp_part_i        (disp_part),
+      .msch_csr_beat_valid_i  (beat_valid),
+      .msch_csr_beat_write_i  (beat_write),
+      .msch_csr_beat_narrow_i (beat_narrow),
+      .msch_csr_beat_part_i   (beat_part),
+      .msch_csr_beat_prio_i   (beat_prio),
+      .err_valid_i            (err_valid),
+      .err_i                  (err)
   );
 
   // ==========================================================================
@@ -940,8 +940,8 @@ module tb_csr;
       logic [NumErrSrc-1:0] valid;
       wr(SVR_ERR_LOG, SVR_ERR_LOG_VALID_MASK);
       e[ErrSrcAlloc] = make_err(SVR_ERR_CODE_STACK, 0, 0, 48'h0000_0001_0000);
-      e[ErrSrcTier]  = make_err(SVR_ERR_CODE_RING, 2, 0, 48'h0000_0002_0000);
-      e[ErrSrcRpk]   = make_err(SVR_ERR_CODE_COPY, 4, 9, 48'h0000_0003_0000);
+      e[ErrSrcTier] = make_err(SVR_ERR_CODE_RING, 2, 0, 48'h0000_0002_0000);
+      e[ErrSrcRpk] = make_err(SVR_ERR_CODE_COPY, 4, 9, 48'h0000_0003_0000);
       valid = (k == 0) ? 6'b111000 : (k == 1) ? 6'b110000 : 6'b100000;
       pulse_errors(valid, e);
       expect_log(k == 0 ? SVR_ERR_CODE_STACK : k == 1 ? SVR_ERR_CODE_RING : SVR_ERR_CODE_COPY,
@@ -1463,7 +1463,7 @@ module tb_csr;
     free_refused(1'b0, 1, FramePoolBase, 4, "free range during a flush");
     wait_idle("flush beside a refused free range");
     wr(SVR_IRQ_STATUS, SVR_IRQ_ALL_MASK);
-    walk_delay = 5;
+    walk_delay       = 5;
 
     // a go while a push runs is refused and the push completes
     push_ready_delay = 10;
@@ -1548,8 +1548,8 @@ module tb_csr;
   // Refused configuration writes
   // ==========================================================================
   task automatic part_refused(input int unsigned part, input int unsigned offset,
-                              input int unsigned value, input int unsigned kept,
-                              input string what, input logic [3:0] strb = 4'hF);
+                              input int unsigned value, input int unsigned kept, input string what,
+                              input logic [3:0] strb = 4'hF);
     wr(SVR_ERR_LOG, SVR_ERR_LOG_VALID_MASK);
     wr(svr_part_addr(part, offset), value, strb);
     err_total++;
