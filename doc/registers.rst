@@ -254,8 +254,9 @@ PART_FRAME_QUOTA  new > ``PART_RING_SIZE``
 PART_RING_SIZE    new < ``PART_FRAME_QUOTA``
 ================  ==========================================================
 
-A lowered reservation is always accepted. Software therefore writes
-``PART_RING_SIZE`` before it raises ``PART_FRAME_QUOTA``.
+A lowered reservation is always accepted. Because of the quota rule,
+software raises ``PART_RING_SIZE`` before ``PART_FRAME_QUOTA``, and lowers
+them in the opposite order.
 
 11.7 Scheduler
 --------------
