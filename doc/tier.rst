@@ -131,7 +131,10 @@ segments, which two line slots cannot hold without a spill.
 entry and the count is below ``ring_size``. It depends on flops only. An
 append from ``svr_mdc`` is always taken when it is valid. The sweep appends
 again only in a cycle without an append from ``svr_mdc``, so one append
-happens per cycle.
+happens per cycle. An entry that the sweep appends again to a ring whose
+count has reached ``ring_size`` is dropped. Ring bits keep the count within
+the frames held, so this happens only when a page gained a second entry, and
+waiting for room would stop the sweep of every partition.
 
 A pop takes the head buffer while it holds entries. When head buffer and
 DRAM are both empty and no fill is in flight, the whole ring is in the tail
@@ -281,6 +284,7 @@ Test                            Checks
 ==============================  ==============================================================
 ``tier_ring_basic``             400 appends over four rings with spills and fills, popped in order
 ``tier_ring_onchip``            a 24-entry ring of 20 pages recirculates with no DRAM access
+``tier_ring_full``              an entry appended again to a full ring is dropped, sweep goes on
 ``tier_ring_wrap``              2,500 look-ups over rings of 16, 33, 50 and 77 entries that wrap
 ``tier_sweep_watermark``        sweep from above high until low, stop, restart
 ``tier_age_demote``             hotness aged once per lap, then demotion with the right line

@@ -709,6 +709,8 @@ module tb_tier;
   svr_mvcmd_t cmds_seen[$];
   svr_mvdone_t dones_seen[$];
   int unsigned lapfails = 0;
+  int unsigned sweep_drops = 0;
+  int unsigned drops_expected = 0;
   logic [NumPart-1:0] lapfail_q = '0;
 
   // Lap reference: lapfail of p may rise only after the forced look-ups since
@@ -746,8 +748,12 @@ module tb_tier;
   always @(posedge clk) begin
     if (rst_n) begin
       if (append_valid) ref_append(append);
-      if (dut.u_ring.sweep_append_valid_i && dut.u_ring.sweep_append_ready_o)
-        ref_append(dut.u_ring.sweep_append_i);
+      if (dut.u_ring.sweep_append_valid_i && dut.u_ring.sweep_append_ready_o) begin
+        if (ring_ref[dut.u_ring.sweep_append_i.part].size() ==
+            int'(csr_part[dut.u_ring.sweep_append_i.part].ring_size))
+          sweep_drops++;
+        else ref_append(dut.u_ring.sweep_append_i);
+      end
       if (dut.cmd_valid_q && dut.cmd_ready) cmds_seen.push_back(dut.cmd_q);
       if (dut.done_valid) dones_seen.push_back(dut.done);
     end
@@ -835,6 +841,8 @@ module tb_tier;
     for (int p = 0; p < NumPart; p++) begin
       if (ref_live(p) != 0 || dut.u_ring.count_o[p] != '0) fail($sformatf("ring %0d not empty", p));
     end
+    if (sweep_drops != drops_expected)
+      fail($sformatf("%0d entries dropped at a full ring", sweep_drops));
   endtask
 
   // ==========================================================================

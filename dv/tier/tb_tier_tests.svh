@@ -99,6 +99,35 @@ task automatic t_ring_onchip();
 endtask
 
 // ==========================================================================
+// An entry appended again to a full ring is dropped, the sweep goes on
+// ==========================================================================
+task automatic t_ring_full();
+  int n;
+  age_mode = AgeKeep;
+  set_ring(10, 4);
+  for (int i = 0; i < 4; i++)
+    app_q.push_back('{part: 4'd10, region: 2'd0, page: PageIdxW'(700 + i)});
+  wait_apps();
+  set_marks(10, 0, 0);
+  used[10] = 1;
+  n = 0;
+  while (ages[10] == 0) begin
+    step();
+    if (++n > 2000) fail("ring 10 not swept");
+  end
+  // svr_mdc appends a page whose entry is still in the ring
+  app_q.push_back('{part: 4'd10, region: 2'd0, page: PageIdxW'(710)});
+  n = 0;
+  while (ages[10] < 40) begin
+    step();
+    if (++n > 20000) fail("sweep stopped at a full ring");
+  end
+  if (sweep_drops != 1) fail($sformatf("%0d entries dropped", sweep_drops));
+  drops_expected = 1;
+  drain();
+endtask
+
+// ==========================================================================
 // Laps of recirculating entries over rings that wrap at odd sizes
 // ==========================================================================
 task automatic t_ring_wrap();
@@ -538,6 +567,7 @@ task automatic run_test(input string name);
   unique case (name)
     "tier_ring_basic":      t_ring_basic();
     "tier_ring_onchip":     t_ring_onchip();
+    "tier_ring_full":       t_ring_full();
     "tier_ring_wrap":       t_ring_wrap();
     "tier_sweep_watermark": t_sweep_watermark();
     "tier_age_demote":      t_age_demote();

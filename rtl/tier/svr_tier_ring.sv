@@ -100,6 +100,7 @@ module svr_tier_ring
   // Append: svr_mdc first, the sweep in a cycle without one
   // ==========================================================================
   logic app_fire;
+  logic sweep_full;
   logic [PartW-1:0] app_part;
   svr_ring_ent_t app_ent;
   logic [RingPosW-1:0] app_pos;
@@ -113,7 +114,12 @@ module svr_tier_ring
   end
 
   assign count_o = cnt_q;
-  assign sweep_append_ready_o = !mdc_append_valid_i && append_ok_o[sweep_append_i.part];
+  // An entry appended again to a ring that is full is dropped. This happens
+  // only when svr_mdc cleared a ring bit of a page that still had an entry, and
+  // waiting for room would stop the sweep of every partition.
+  assign sweep_full = cnt_q[sweep_append_i.part] == RingCntW'(size_q[sweep_append_i.part]);
+  assign sweep_append_ready_o = !mdc_append_valid_i &&
+                                (append_ok_o[sweep_append_i.part] || sweep_full);
 
   // A refused append from svr_mdc is dropped here and flagged by the checker
   always_comb begin
@@ -122,7 +128,7 @@ module svr_tier_ring
       app_part = mdc_append_i.part;
       app_ent  = '{valid: 1'b1, rsvd: '0, region: mdc_append_i.region, page: mdc_append_i.page};
     end else begin
-      app_fire = sweep_append_valid_i && sweep_append_ready_o;
+      app_fire = sweep_append_valid_i && sweep_append_ready_o && !sweep_full;
       app_part = sweep_append_i.part;
       app_ent  = '{valid: 1'b1, rsvd: '0, region: sweep_append_i.region, page: sweep_append_i.page};
     end
