@@ -923,6 +923,7 @@
       default: begin
         bit found;
         run_tier_test(test_name, found);
+        if (!found) run_qos_test(test_name, found);
         if (!found) fail("unknown test");
       end
     endcase

@@ -373,5 +373,6 @@ module tb_top;
 `include "tb_env.svh"
 `include "tb_tests.svh"
 `include "tb_tier_tests.svh"
+`include "tb_qos_tests.svh"
 
 endmodule
