@@ -2,6 +2,7 @@
 // svr_qos_fv.sv : regulator and dispatch grant, minimum-grant proof
 // ============================================================================
 
+/* verilator lint_off SYNCASYNCNET */  // the proof samples the reset
 module svr_qos_fv
   import svr_pkg::*;
 #(
