@@ -763,7 +763,7 @@ module tb_move;
     status = svr_dpi_tier_build(ref_n[e], int'(old.part), built);
     if (status != 0) fail("reference model cannot build the committed layout");
     if (built[255:0] != st.cls) fail("reference classes differ");
-    if (built[294:267] != st.slot) fail("reference slots differ");
+    if (built[294:267] != st.slot) fail($sformatf("reference slots %h differ from staged %h", built[294:267], st.slot));
     if (built[510:295] != st.chunk) fail("reference chunks differ");
 
     // Every packed byte written, and every beat equal to the model's storage
@@ -1103,6 +1103,7 @@ module tb_move;
     if (d.status == MvCommitted || d.status == MvPromoted) begin
       foreach (dest_ptr[e][k]) owned[dest_ptr[e][k]].eng = -1;
     end
+    dest_ptr[e].delete();
     done_q[e].push_back(d);
     cur_valid[e] = 1'b0;
     ref_valid[e] = 1'b0;

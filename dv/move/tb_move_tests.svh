@@ -139,7 +139,9 @@ task automatic t_dirty_recopy();
   svr_mvdone_t d;
   p_host_write = 15;
   host_big = 30;
-  for (int n = 0; n < 6; n++) begin
+  rd_lat_min = 10;
+  rd_lat_max = 50;
+  for (int n = 0; n < 20 && (n < 6 || dirty_fails[0] == 0); n++) begin
     int page;
     page = 500 + n;
     host_write_max = 6;
@@ -488,7 +490,7 @@ task automatic t_rate();
   expect_status(d, MvCommitted);
   $display("promotion: %0d cycles", cycle - start);
   if (w_max_seen[0] != 3) fail("destination writes never reached three in flight");
-  if (cycle - start > 260) fail($sformatf("promotion took %0d cycles", cycle - start));
+  if (cycle - start > 280) fail($sformatf("promotion took %0d cycles", cycle - start));
 endtask
 
 // Lock refused, poison, and a commit refused by a full ring

@@ -179,9 +179,21 @@ module svr_copy
   logic alloc_req;
   logic alloc_rsp;
 
-  assign eng_alloc_req_valid_o = (state_q == CpAlloc) && (req_cnt_q != need_q) && !alloc_fail_q;
-  assign alloc_req             = eng_alloc_req_valid_o && eng_alloc_req_ready_i;
-  assign alloc_rsp             = alloc_eng_rsp_valid_i;
+  // A request once shown stays until taken, even after a refusal arrived
+  logic areq_wait_q;
+
+  assign eng_alloc_req_valid_o = (state_q == CpAlloc) && (req_cnt_q != need_q) &&
+      (!alloc_fail_q || areq_wait_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      areq_wait_q <= 1'b0;
+    end else begin
+      areq_wait_q <= eng_alloc_req_valid_o && !eng_alloc_req_ready_i;
+    end
+  end
+  assign alloc_req = eng_alloc_req_valid_o && eng_alloc_req_ready_i;
+  assign alloc_rsp = alloc_eng_rsp_valid_i;
 
   always_comb begin
     eng_alloc_req_o       = '0;

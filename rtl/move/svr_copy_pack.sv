@@ -167,7 +167,7 @@ module svr_copy_pack
           slot_q[a_slot].valid <= 1'b1;
           slot_q[a_slot].line  <= a_line_q;
         end else if (!a_need_slot && a_own_hit) begin
-          slot_q[a_own].valid <= 1'b0;
+          slot_q[a_own] <= '0;
         end
       end
     end
