@@ -104,7 +104,7 @@ module svr_copy
 
   logic                                          rsp;
   logic                                          mark;
-  logic                                          owner_ok;
+  logic                                          form_ok;
   logic                                          has_storage;
   logic                                          region_ok;
   logic                                          drained;
@@ -121,7 +121,7 @@ module svr_copy
 
   // Locked page must still be in the form the command expects
   assign has_storage = mdc_eng_rsp_i.desc.chunk != '0;
-  assign owner_ok    = (cmd_q.kind == MoveDemote) ? mdc_eng_rsp_i.desc.tier :
+  assign form_ok    = (cmd_q.kind == MoveDemote) ? mdc_eng_rsp_i.desc.tier :
       (!mdc_eng_rsp_i.desc.tier && has_storage);
 
   assign drained = rd_idle && (lcmp_cnt_q == '0) && pack_idle && wr_empty;
@@ -355,7 +355,7 @@ module svr_copy
               state_q  <= CpDone;
             end else begin
               locked_q <= 1'b1;
-              if (!owner_ok) begin
+              if (!form_ok) begin
                 status_q <= MvSkipped;
                 state_q  <= CpReturn;
               end else if (cmd_q.kind == MovePromote) begin
@@ -491,7 +491,7 @@ module svr_copy
   // Datapath control
   // ==========================================================================
   assign size_start = rsp && (state_q == CpLockWait) && (mdc_eng_rsp_i.op == LopLock) &&
-      (mdc_eng_rsp_i.status == EngOk) && owner_ok && (cmd_q.kind != MovePromote);
+      (mdc_eng_rsp_i.status == EngOk) && form_ok && (cmd_q.kind != MovePromote);
   assign move_start = cmd_valid_i && cmd_ready_o;
 
   // First pass once the destination is held, later passes on a dirty commit
