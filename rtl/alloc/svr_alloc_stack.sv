@@ -489,6 +489,133 @@ module svr_alloc_stack
   assign err_addr_o   = {err_ctx[MemLineW-1:0], {LineOffW{1'b0}}};
   assign stop_event_o = |stop_now;
 
+  logic [NumStk-1:0][PoolCntW-1:0]  depth_d;
+  logic [NumStk-1:0][LineCntW-1:0]  line_d;
+  logic [NumStk-1:0][ TopCntW-1:0]  oncnt_d;
+  logic [NumStk-1:0][ChunkPtrW-1:0] top_d;
+  logic [NumStk-1:0]                top_valid_d;
+  logic [NumStk-1:0]                refresh_d;
+  logic [NumStk-1:0]                fill_busy_d;
+  logic [NumStk-1:0]                fill_cancel_d;
+  logic [NumStk-1:0]                spill_busy_d;
+  logic [NumStk-1:0]                spill_cancel_d;
+  logic [NumStk-1:0]                stop_d;
+  logic [NumStk-1:0][PoolCntW-1:0]  lost_d;
+  logic [NumStk-1:0][1:0]           mirror_todo_d;
+  logic [NumStk-1:0]                pop_s;
+  logic [NumStk-1:0]                push_s;
+  logic [NumStk-1:0]                fill_done_s;
+  logic [NumStk-1:0]                spill_ret_s;
+
+  always_comb begin
+    depth_d        = depth_q;
+    line_d         = line_q;
+    oncnt_d        = oncnt_q;
+    top_d          = top_q;
+    top_valid_d    = top_valid_q;
+    refresh_d      = refresh_q;
+    fill_busy_d    = fill_busy_q;
+    fill_cancel_d  = fill_cancel_q;
+    spill_busy_d   = spill_busy_q;
+    spill_cancel_d = spill_cancel_q;
+    stop_d         = stop_q;
+    lost_d         = lost_q;
+    mirror_todo_d  = mirror_todo_q;
+    for (int unsigned j = 0; j < NumStk; j++) begin
+      pop_s[j]       = pop_i && pop_stk_i == StkW'(j);
+      push_s[j]      = push_i && push_stk_i == StkW'(j);
+      fill_done_s[j] = rsp_rd_valid_q && rsp_rd_stk_q == StkW'(j) && fill_busy_q[j];
+      spill_ret_s[j] = rsp_wr_valid_q && rsp_wr_stk_q == StkW'(j) && spill_busy_q[j] &&
+                       !rsp_wr_ctx_q[CtxW-1];
+      depth_d[j]     = depth_q[j] + PoolCntW'(push_s[j]) - PoolCntW'(pop_s[j]);
+      oncnt_d[j]     = oncnt_q[j] + TopCntW'(push_s[j]) - TopCntW'(pop_s[j]);
+
+      // fill completion
+      if (fill_done_s[j]) begin
+        fill_busy_d[j]   = 1'b0;
+        fill_cancel_d[j] = 1'b0;
+        if (fill_wr) begin
+          line_d[j]  = line_q[j] - 1'b1;
+          oncnt_d[j] = oncnt_d[j] + LineFull;
+        end
+      end else if (fill_busy_q[j] && oncnt_d[j] > LineFull) begin
+        fill_cancel_d[j] = 1'b1;
+      end
+      if (pick_fill && fill_idx == StkW'(j)) begin
+        fill_busy_d[j] = 1'b1;
+      end
+
+      // spill completion: commit only if the line is still whole on chip
+      // and the top entry stays above it
+      if (spill_ret_s[j]) begin
+        spill_busy_d[j]   = 1'b0;
+        spill_cancel_d[j] = 1'b0;
+        if (!rsp_wr_err_q && !spill_cancel_q[j] && oncnt_d[j] > LineFull) begin
+          line_d[j]  = line_q[j] + 1'b1;
+          oncnt_d[j] = oncnt_d[j] - LineFull;
+        end
+      end else if (spill_busy_q[j] && pop_s[j] && oncnt_q[j] <= LineFull) begin
+        // a pop into the spilled line, with or without a push in its place
+        spill_cancel_d[j] = 1'b1;
+      end
+      if (pick_spill && spill_idx == StkW'(j)) begin
+        spill_busy_d[j] = 1'b1;
+      end
+
+      // top entry
+      if (push_s[j]) begin
+        top_d[j]       = push_data_i;
+        top_valid_d[j] = 1'b1;
+        refresh_d[j]   = 1'b0;
+      end else if (pop_s[j]) begin
+        top_valid_d[j] = 1'b0;
+        refresh_d[j]   = oncnt_d[j] != '0;  // after any fill of this cycle
+      end else if (refresh_ret_q && refresh_stk_q == StkW'(j) && !top_valid_q[j] &&
+                   !stop_q[j]) begin
+        top_d[j]       = rd_data[refresh_bank_q];
+        top_valid_d[j] = 1'b1;
+      end else if (fill_wr && rsp_rd_stk_q == StkW'(j) && oncnt_q[j] == '0) begin
+        top_d[j]       = rsp_rd_ent_q[LineEnt-1];
+        top_valid_d[j] = 1'b1;
+      end
+      if (refresh_rd && refresh_idx == StkW'(j)) begin
+        refresh_d[j] = 1'b0;
+      end
+
+      // mirror writes for sync
+      if (mirror_i) begin
+        mirror_todo_d[j] = {oncnt_q[j] > LineFull, oncnt_q[j] != '0};
+      end else if (pick_mirror && mirror_idx == StkW'(j)) begin
+        if (mirror_todo_q[j][0]) begin
+          mirror_todo_d[j][0] = 1'b0;
+        end else begin
+          mirror_todo_d[j][1] = 1'b0;
+        end
+      end
+
+      // entries pushed to a stopped stack are lost
+      if (lost_i && lost_stk_i == StkW'(j)) begin
+        lost_d[j] = lost_q[j] + 1'b1;
+      end
+
+      // stop: every entry still in the stack is lost
+      if (stop_now[j]) begin
+        stop_d[j]         = 1'b1;
+        lost_d[j]         = lost_q[j] + depth_d[j];
+        depth_d[j]        = '0;
+        line_d[j]         = '0;
+        oncnt_d[j]        = '0;
+        top_valid_d[j]    = 1'b0;
+        refresh_d[j]      = 1'b0;
+        fill_busy_d[j]    = 1'b0;
+        fill_cancel_d[j]  = 1'b0;
+        spill_busy_d[j]   = 1'b0;
+        spill_cancel_d[j] = 1'b0;
+        mirror_todo_d[j]  = '0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       depth_q        <= '0;
@@ -506,111 +633,21 @@ module svr_alloc_stack
       mirror_todo_q  <= '0;
       mirror_out_q   <= '0;
     end else begin
-      for (int unsigned j = 0; j < NumStk; j++) begin
-        logic                pop_j;
-        logic                push_j;
-        logic                fill_done_j;
-        logic                spill_ret_j;
-        logic [ TopCntW-1:0] oncnt_n;
-        logic [PoolCntW-1:0] depth_n;
-
-        pop_j       = pop_i && pop_stk_i == StkW'(j);
-        push_j      = push_i && push_stk_i == StkW'(j);
-        fill_done_j = rsp_rd_valid_q && rsp_rd_stk_q == StkW'(j) && fill_busy_q[j];
-        spill_ret_j = rsp_wr_valid_q && rsp_wr_stk_q == StkW'(j) && spill_busy_q[j] &&
-                      !rsp_wr_ctx_q[CtxW-1];
-        depth_n     = depth_q[j] + PoolCntW'(push_j) - PoolCntW'(pop_j);
-        oncnt_n     = oncnt_q[j] + TopCntW'(push_j) - TopCntW'(pop_j);
-
-        // fill completion
-        if (fill_done_j) begin
-          fill_busy_q[j]   <= 1'b0;
-          fill_cancel_q[j] <= 1'b0;
-          if (fill_wr) begin
-            line_q[j] <= line_q[j] - 1'b1;
-            oncnt_n   = oncnt_n + LineFull;
-          end
-        end else if (fill_busy_q[j] && oncnt_n > LineFull) begin
-          fill_cancel_q[j] <= 1'b1;
-        end
-        if (pick_fill && fill_idx == StkW'(j)) begin
-          fill_busy_q[j] <= 1'b1;
-        end
-
-        // spill completion: commit only if the line is still whole on chip
-        // and the top entry stays above it
-        if (spill_ret_j) begin
-          spill_busy_q[j]   <= 1'b0;
-          spill_cancel_q[j] <= 1'b0;
-          if (!rsp_wr_err_q && !spill_cancel_q[j] && oncnt_n > LineFull) begin
-            line_q[j] <= line_q[j] + 1'b1;
-            oncnt_n   = oncnt_n - LineFull;
-          end
-        end else if (spill_busy_q[j] && pop_j && oncnt_q[j] <= LineFull) begin
-          // a pop into the spilled line, with or without a push in its place
-          spill_cancel_q[j] <= 1'b1;
-        end
-        if (pick_spill && spill_idx == StkW'(j)) begin
-          spill_busy_q[j] <= 1'b1;
-        end
-
-        // top entry
-        if (push_j) begin
-          top_q[j]       <= push_data_i;
-          top_valid_q[j] <= 1'b1;
-          refresh_q[j]   <= 1'b0;
-        end else if (pop_j) begin
-          top_valid_q[j] <= 1'b0;
-          refresh_q[j]   <= oncnt_n != '0;  // after any fill of this cycle
-        end else if (refresh_ret_q && refresh_stk_q == StkW'(j) && !top_valid_q[j] && !stop_q[j]) begin
-          top_q[j]       <= rd_data[refresh_bank_q];
-          top_valid_q[j] <= 1'b1;
-        end else if (fill_wr && rsp_rd_stk_q == StkW'(j) && oncnt_q[j] == '0) begin
-          top_q[j]       <= rsp_rd_ent_q[LineEnt-1];
-          top_valid_q[j] <= 1'b1;
-        end
-        if (refresh_rd && refresh_idx == StkW'(j)) begin
-          refresh_q[j] <= 1'b0;
-        end
-
-        // mirror writes for sync
-        if (mirror_i) begin
-          mirror_todo_q[j] <= {oncnt_q[j] > LineFull, oncnt_q[j] != '0};
-        end else if (pick_mirror && mirror_idx == StkW'(j)) begin
-          if (mirror_todo_q[j][0]) begin
-            mirror_todo_q[j][0] <= 1'b0;
-          end else begin
-            mirror_todo_q[j][1] <= 1'b0;
-          end
-        end
-
-        depth_q[j] <= depth_n;
-        oncnt_q[j] <= oncnt_n;
-
-        // entries pushed to a stopped stack are lost
-        if (lost_i && lost_stk_i == StkW'(j)) begin
-          lost_q[j] <= lost_q[j] + 1'b1;
-        end
-
-        // stop: every entry still in the stack is lost
-        if (stop_now[j]) begin
-          stop_q[j]         <= 1'b1;
-          lost_q[j]         <= lost_q[j] + depth_n;
-          depth_q[j]        <= '0;
-          line_q[j]         <= '0;
-          oncnt_q[j]        <= '0;
-          top_valid_q[j]    <= 1'b0;
-          refresh_q[j]      <= 1'b0;
-          fill_busy_q[j]    <= 1'b0;
-          fill_cancel_q[j]  <= 1'b0;
-          spill_busy_q[j]   <= 1'b0;
-          spill_cancel_q[j] <= 1'b0;
-          mirror_todo_q[j]  <= '0;
-        end
-      end
-
-      mirror_out_q <= mirror_out_q + (StkW + 2)'(pick_mirror) -
-                      (StkW + 2)'(rsp_wr_valid_q && rsp_wr_ctx_q[CtxW-1]);
+      depth_q        <= depth_d;
+      line_q         <= line_d;
+      oncnt_q        <= oncnt_d;
+      top_q          <= top_d;
+      top_valid_q    <= top_valid_d;
+      refresh_q      <= refresh_d;
+      fill_busy_q    <= fill_busy_d;
+      fill_cancel_q  <= fill_cancel_d;
+      spill_busy_q   <= spill_busy_d;
+      spill_cancel_q <= spill_cancel_d;
+      stop_q         <= stop_d;
+      lost_q         <= lost_d;
+      mirror_todo_q  <= mirror_todo_d;
+      mirror_out_q   <= mirror_out_q + (StkW + 2)'(pick_mirror) -
+                        (StkW + 2)'(rsp_wr_valid_q && rsp_wr_ctx_q[CtxW-1]);
     end
   end
 

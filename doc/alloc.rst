@@ -1,0 +1,298 @@
+6 Allocator
+===========
+
+``svr_alloc`` hands out frames and chunks to the modify slot and to the two
+copy engines, takes them back from three free sources, and keeps each
+partition's use within its quota and its reservation intact. It has a frame
+pool and a chunk pool (``svr_alloc_pool``, one instance each), which share
+the free intake (``svr_alloc_free``), the range push, the sync sequence and
+scheduler lane 2. Every entry is a chunk pointer. A frame is named by the
+pointer of its first chunk, so frame entries have their low three bits
+clear.
+
+6.1 Ports
+---------
+
+The following table lists the ports as built. Types are from ``svr_pkg``.
+
+=============================  ===  ==========================================  ===========================================
+Port                           Dir  Type                                        Meaning
+=============================  ===  ==========================================  ===========================================
+``clk_i``, ``rst_ni``          in   ``logic``                                   clock, asynchronous active-low reset
+``csr_alloc_pool_i``           in   ``svr_pool_cfg_t``                          ``stack_base``, ``stack_shift``
+``csr_alloc_part_i``           in   ``svr_part_pool_t [NumPart-1:0]``           quotas and reservations
+``csr_alloc_bank_lsb_i``       in   ``logic [5:0]``                             address bit that selects the chunk half
+``alloc_mdc_frame_valid_o``    out  ``logic [NumPart-1:0]``                     growth frame offered to partition *p*
+``alloc_mdc_frame_o``          out  ``logic [NumPart-1:0][ChunkPtrW-1:0]``      the offered frame
+``mdc_alloc_frame_take_i``     in   ``logic``                                   the offer of ``mdc_alloc_frame_part_i`` is
+                                                                                taken in this cycle
+``mdc_alloc_frame_part_i``     in   ``logic [PartW-1:0]``
+``eng_alloc_req_valid_i``      in   ``logic [NumEng-1:0]``                      one entry per request
+``eng_alloc_req_ready_o``      out  ``logic [NumEng-1:0]``
+``eng_alloc_req_i``            in   ``svr_areq_t [NumEng-1:0]``
+``alloc_eng_rsp_valid_o``      out  ``logic [NumEng-1:0]``                      valid only, in request order
+``alloc_eng_rsp_o``            out  ``svr_arsp_t [NumEng-1:0]``
+``free_valid_i``               in   ``logic [NumFreeSrc-1:0]``                  sources mdc, tier, rpk
+``free_ready_o``               out  ``logic [NumFreeSrc-1:0]``
+``free_i``                     in   ``svr_free_t [NumFreeSrc-1:0]``             up to eight entries, by mask
+``alloc_hif_wake_o``           out  ``logic``                                   pulse one cycle after an offer rose
+``alloc_tier_freed_o``         out  ``logic [NumPart-1:0]``                     pulse: a frame charged to *p* was freed
+``alloc_used_frames_o``        out  ``logic [NumPart-1:0][FrameCntW-1:0]``      frames charged to *p*
+``alloc_used_chunks_o``        out  ``logic [NumPart-1:0][PoolCntW-1:0]``       chunks charged to *p*
+``csr_alloc_push_valid_i``     in   ``logic``                                   range push (``CMD_FREE_GO``)
+``csr_alloc_push_ready_o``     out  ``logic``
+``csr_alloc_push_i``           in   ``svr_push_t``
+``alloc_csr_push_done_o``      out  ``logic``                                   pulse: the last entry of the range is pushed
+``csr_alloc_sync_req_i``       in   ``logic``                                   level until done
+``alloc_csr_sync_done_o``      out  ``logic``                                   pulse
+``alloc_csr_frame_avail_o``    out  ``logic [FrameCntW-1:0]``                   shared frames less owed, 0 when negative
+``alloc_csr_chunk_avail_o``    out  ``logic [PoolCntW-1:0]``                    shared chunks less owed, 0 when negative
+``csr_alloc_sel_i``            in   ``logic [StackW-1:0]``                      stack for the two status outputs
+``alloc_csr_count_o``          out  ``logic [PoolCntW-1:0]``                    entries of the stack, DRAM and on chip
+``alloc_csr_lost_o``           out  ``logic [PoolCntW-1:0]``                    entries lost by the stack
+``alloc_msch_valid_o``         out  ``logic``                                   scheduler lane 2
+``alloc_msch_ready_i``         in   ``logic``
+``alloc_msch_req_o``           out  ``svr_dreq_t``
+``alloc_msch_wdata_o``         out  ``svr_wdata_t``
+``msch_rd_valid_i``            in   ``logic``                                   read return broadcast
+``msch_rd_i``                  in   ``svr_drd_t``
+``msch_wr_valid_i``            in   ``logic``                                   write response broadcast
+``msch_wr_i``                  in   ``svr_dwr_t``
+``alloc_csr_err_valid_o``      out  ``logic``                                   valid only, code ``ErrStack``
+``alloc_csr_err_o``            out  ``svr_err_t``                               DRAM byte address of the failed line
+=============================  ===  ==========================================  ===========================================
+
+The status outputs, the avail outputs and the wake are registered, so they
+follow their inputs by one cycle. Every ready and valid output is low while
+``rst_ni`` is low and in the first cycle after it rises.
+
+6.2 Stacks and top buffer
+-------------------------
+
+Each list is a stack of entries. Stack *s* numbers frames as *s* = list and
+chunks as *s* = 17 + 2·list + half, and lives in DRAM as the interface
+specification states. A stack keeps its top on chip in two line slots of 16
+entries. The entries of stack *s* with index *i* at or above 16·(DRAM
+lines) are on chip, in slot bit 4 of *i* and bank bits 3:0 of *i*. The
+slots of one pool sit in 16 banks of ``svr_ram_1r1w``, one bank per entry
+position, so a push or a pop touches one bank and a line moves in one
+cycle. The following table gives the RAM sizes.
+
+=====  ======  =====  ======  =================  ====================
+Pool   Stacks  Banks  Words   Width              Bits per pool
+=====  ======  =====  ======  =================  ====================
+frame  17      16     64      27                 27,648
+chunk  34      16     128     27                 55,296
+=====  ======  =====  ======  =================  ====================
+
+The top entry of every stack is also held in a flop (``top_q``). A pop takes
+that flop, so an allocation needs no RAM read, and the next entry is read
+back into it (a refresh) in the following cycles. A push writes its RAM bank
+and the flop. A pop and a push of one stack in one cycle write the new entry
+where the popped one was and leave the depth unchanged.
+
+Lines move between the slots and DRAM as follows:
+
+* A fill of the line below the lowest line on chip starts when fewer than 8
+  entries are on chip and the stack has lines in DRAM. It writes all 16
+  banks in one cycle when the read returns OKAY, and pushes wait in that
+  cycle. A push that takes the slot the fill will use (more than 16 entries
+  on chip) cancels the fill, and its data is dropped.
+* A spill of the lowest line on chip starts when 24 or more entries are on
+  chip. The line stays on chip until its write is answered. It leaves the
+  chip on OKAY only when no pop has entered it since the spill read and more
+  than 16 entries are still on chip. Otherwise the spill is dropped and the
+  DRAM copy is ignored.
+* A stack has at most one fill or spill in flight. Each pool has one
+  transfer engine, which picks fills before spills, each round-robin over
+  the stacks. It reads the line in the cycle it picks it, forms the address
+  in three further cycles (one shift, two adds of at most 36 bits) and
+  holds the request until the lane accepts it. The two pools alternate on
+  the lane. Spill and fill reads take the RAM read port ahead of refreshes.
+
+Requests carry tag ``{SrcAlloc, s}``, ``prio = PrioBg`` and ``part`` = the
+list's partition (0 for the shared list). The context holds the DRAM line
+address in bits 29:0 and, in bit 31, a mark for the writes of a sync. Each
+pool takes the responses whose tag index falls in its own stack range and
+registers them before use.
+
+6.3 Allocation rules
+--------------------
+
+Each pool keeps, per partition *p*, the use *u*, and the differences
+*R* − *u*, *Q* − *H* − *u* and *Q* − *u* as signed counters, so that every
+rule is a sign test of a register. It also keeps *x*\ :sub:`p` = *R* − *u* −
+own\ :sub:`p`, whose positive part is the partition's owed count, and
+*A* = shared − Σ max(0, *x*\ :sub:`p`), the shared entries that other
+partitions may take. An allocation for *p* with grow bit *g* follows this
+plan, with limit *Q* − *H* when *g* = 1 and *Q* otherwise:
+
+===========================  ===============================  ========================================
+Condition                    Source                           Refused when
+===========================  ===============================  ========================================
+*u* < *R*, own list holds    own list                         never
+entries
+*u* < *R*, own list empty    shared list                      *u* ≥ limit, or the shared list is empty
+*R* ≤ *u*                    shared list                      *u* ≥ limit, or *A* ≤ 0
+===========================  ===============================  ========================================
+
+A chunk request names a half. It is served from that half of the planned
+list when the half holds entries and from the other half otherwise, so with
+``bank_lsb`` below 9, when every chunk is in half 0, half 1 requests are
+served from half 0. The request waits, and is not refused, while the
+planned stack's top flop is being refreshed or filled.
+
+Each pool makes one pop and one push per cycle. Pops go to a frame take
+first, then to the engines round-robin, then to the rebalancer. Pushes go
+to a fill completion first, then to a free entry, then to a range entry,
+then to the rebalancer. The rebalancer runs only in a cycle with no other
+pop or push. It moves one entry per cycle from the shared list to a
+partition with *x* > 0, or from a partition with *x* < 0 to the shared
+list, within one chunk half, round-robin over the partitions.
+
+All counters change in the cycle of the pop or push. *x* and *A* change by
+at most four per cycle, and the change is worked out from the sign and the
+low values of *x* of the (at most two) partitions involved. Reservation
+deficits taken from the shared list by their own partition, and rebalancer
+moves, leave *A* unchanged. A shared allocation above the reservation
+lowers *A* by one, so other partitions' shared allocations stop short of
+every deficit, and a reservation raise is seen by the next allocation
+after the recomputation below.
+
+A free of partition *p* goes to the own list when *u* ≤ *R* before it, and
+to the shared list otherwise, in the half of the pointer. A free to a
+stopped own list goes to the shared list, and a free to a stopped shared
+list is counted lost by that stack. A free never fails and never waits for
+a quota. A range push (``csr_alloc_push_i``) pushes ``count`` entries, one
+per cycle, to list ``list``: for frames the pointers (``base`` + *i*)·8, for
+chunks ``base`` + *i*, each chunk to the half of its address. A list above
+16 is taken as the shared list. The push changes no use counter.
+
+6.4 Growth frame offers
+-----------------------
+
+For each partition the frame pool registers, every cycle, the stack a
+growth allocation would pop and whether the plan allows it.
+``alloc_mdc_frame_valid_o[p]`` is that flag and the stack's top flop being
+valid, and ``alloc_mdc_frame_o[p]`` is the top flop itself, so an offer
+always shows the current top even while frees are pushed onto it. The flag
+is cleared for one cycle after any allocation, free or move of the
+partition, and, for shared offers, after any cycle that lowered *A*. One
+frame can be offered to several partitions at once. A take is applied in
+the cycle it arrives, ahead of every engine pop, so the first partition to
+take it gets it, and the pop invalidates the top flop for the others.
+
+Note that ``mdc_alloc_frame_take_i`` and ``mdc_alloc_frame_part_i`` reach
+the pop select and the engine grant of the frame pool in the same cycle.
+They should come from flops in ``svr_mdc``.
+
+6.5 Configuration changes
+-------------------------
+
+A change of any quota or reservation of a pool, a stack stop, and reset
+start a recomputation of that pool. The pool stops its pops and pushes, and
+in ``NumPart`` + 5 cycles (21) it recaptures the configuration, recomputes
+the counters from the use and the stack depths, and sums the owed counts
+one partition per cycle. Requests and frees wait meanwhile, offers are low
+and transfers already in flight complete. This keeps every wide add in its
+own cycle, and the counters are exact whenever no recomputation runs (the
+checker asserts it).
+
+6.6 Sync
+--------
+
+While ``csr_alloc_sync_req_i`` is high the pools stop their pops and
+pushes, wait for transfers in flight, and then write every line on chip to
+its DRAM place, with strobes for the entries present. The lines stay on
+chip, so allocation continues from them after the sync. When every write
+is answered, ``alloc_csr_sync_done_o`` pulses once, and a new sync starts
+only after the request has been low. Stack *s* then holds ``count``
+entries at entries 0 to ``count`` − 1.
+
+6.7 Stack errors
+----------------
+
+A fill, spill or sync write answered with an error stops that stack. Every
+entry it still holds, in DRAM and on chip, is counted in its lost count,
+its depth becomes 0, allocations find it empty, and frees to it are
+redirected as above. The first error of a cycle is queued for the log with
+the DRAM byte address of the line (a queue of four per pool, and a report
+that finds the queue full is dropped). For each pool, free plus charged plus
+lost entries equal the entries pushed, in every cycle.
+
+6.8 Bounds
+----------
+
+Let *W* be the cycles the scheduler takes to accept a lane request and *D*
+the cycles from acceptance to the response. The following table gives the
+worst-case waits.
+
+===============================================  =======================================================
+Wait                                             Bound in cycles
+===============================================  =======================================================
+refresh of a top flop after a pop                N\ :sub:`s` + 1, N\ :sub:`s` = 17 frames, 34 chunks
+refill of an empty top (fill starts at 8)        N\ :sub:`s`·(5 + 2·*W*) + *D* + 3
+push to a full top (spill starts at 24)          N\ :sub:`s`·(5 + 2·*W*) + *D* + 3
+recomputation                                    21 per configuration write or stack stop
+===============================================  =======================================================
+
+The transfer bound counts every other stack of the pool ahead in the
+round-robin, each taking the four issue cycles plus one, and the other
+pool's request on the lane between them. A request at the head of an
+engine's queue is answered one cycle after it is served, and it is served
+within the largest of these waits plus one cycle for the other engine, as
+long as the modify slot does not take a frame from the same pool in every
+cycle. A refusal needs no entry and is answered in two cycles. The unit
+testbench's slowest allocation under 80 to 200 cycles of latency and 30 %
+lane acceptance was 167 cycles (``spill_fill``).
+
+6.9 Verification
+----------------
+
+The unit testbench (``dv/alloc``) drives both engines, three free sources,
+frame takes, range pushes and syncs, and answers the lane from a DRAM model
+with random latency (4 to 60 cycles unless stated), random acceptance,
+responses in any order, foreign broadcasts, and one-shot read or write
+errors per stack. Its model keeps the set of free entries per pool and the
+use per partition, with no list membership. It checks every handout (the
+entry is free, and the plan allows it), every refusal (the plan refuses it
+with no free in flight applied), every offer cycle, and after each sync the
+DRAM stacks entry by entry against the free set, the halves of chunk
+stacks, the use counters and conservation. The following table lists the
+tests (``make test-alloc_<name>``).
+
+================  ==============================================================================
+Test              Checks
+================  ==============================================================================
+random            12,000 cycles of four partitions, both pools, takes and frees; two syncs
+reserve           a reservation is not lent, with the own list full and while it is still owed
+raise             a reservation raised in the cycle another partition starts draining the shared
+                  list: the other partition gets exactly the shared entries less the deficit
+headroom          growth stops at *Q* − *H*, repack allocations use the headroom, offers follow
+halves            chunk *k* from half *k* mod 2; with ``bank_lsb`` = 6 half 1 is served from half 0
+push              range push order in DRAM, stack count, use counters unchanged
+spill_fill        3,000 entries per pool through fills and spills at 80 to 200 cycles latency
+spill_err         spill write error: list stopped, error logged with its address, lost counted
+fill_err          fill read error on a chunk half: lost counted, the other half still serves
+sync              sync with engine requests waiting, then DRAM contents
+offer             offers only when a growth frame can be taken, one frame per take, wake
+reset             reset in mid-traffic, readies low in reset, then a clean run
+random_err        random traffic with read and write errors injected on busy stacks
+================  ==============================================================================
+
+The bound checkers assert handshake stability, one response per request,
+one offer per take, readies low in reset, the stack shape (depth equals
+DRAM lines times 16 plus entries on chip, a top flop exactly when entries
+are on chip or a refresh is under way), conservation per pool, allocation
+only below the quota or the reservation, exact counters outside a
+recomputation, shared allocations only with *A* > 0, and ownership of one
+tracked entry.
+
+The SymbiYosys proof (``formal/alloc``) runs one frame pool at two
+partitions, 4-bit entries (16 entries) and two-entry lines, with a lane
+model that holds one read and one write, answers them at any time with any
+response, and keeps written lines. The environment frees only entries it
+holds, pushes each entry once and keeps the configuration constant with
+*R* + *H* ≤ *Q*. It asserts that every handed-out entry was pushed and is
+not held, conservation, and use within quota. The bounded check runs to
+depth 20. A copy with the spill cancel removed must fail it.

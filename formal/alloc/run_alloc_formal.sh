@@ -1,0 +1,68 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_alloc_formal.sh : allocator pool proof at two partitions
+# ============================================================================
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+export TMPDIR=/tmp
+out=build/formal/alloc
+
+fail() {
+  echo "formal alloc: FAIL: $*" >&2
+  exit 1
+}
+
+for tool in sby yosys bitwuzla yosys-abc; do
+  command -v "$tool" > /dev/null || fail "$tool not found"
+done
+
+# The proof reads copies of the shared package with two partitions and
+# 4-bit entries (full), or also one engine and 3-bit entries (small); every
+# other line is unchanged.
+reduce_pkg() {
+  local dir=$1 ptr=$2 eng=$3 expect=$4 changed
+  mkdir -p "$dir"
+  sed -E \
+    -e "s/^(\s*localparam int unsigned NumPart\s*=\s*)[^;]+;.*$/\12;/" \
+    -e "s/^(\s*localparam int unsigned PartW\s*=\s*)[^;]+;.*$/\11;/" \
+    -e "s/^(\s*localparam int unsigned ListW\s*=\s*)[^;]+;.*$/\12;/" \
+    -e "s/^(\s*localparam int unsigned StackW\s*=\s*)[^;]+;.*$/\14;/" \
+    -e "s/^(\s*localparam int unsigned ChunkPtrW\s*=\s*)[^;]+;.*$/\1$ptr;/" \
+    -e "s/^(\s*localparam int unsigned NumEng\s*=\s*)[^;]+;.*$/\1$eng;/" \
+    rtl/common/svr_pkg.sv > "$dir/svr_pkg.sv"
+  changed=$(diff rtl/common/svr_pkg.sv "$dir/svr_pkg.sv" | grep -c '^>' || true)
+  [ "$changed" -eq "$expect" ] || fail "reduced package replaced $changed constants, expected $expect"
+}
+
+rm -rf "$out"
+mkdir -p "$out/fault/spill"
+reduce_pkg "$out/pkg" 4 2 5
+reduce_pkg "$out/pkg_small" 3 1 6
+
+# Planted fault: a pop into a line being spilled no longer cancels the spill
+sed -E -e "s/^(\s*spill_cancel_d\[j\] = )1'b1;/\11'b0;/" \
+  rtl/alloc/svr_alloc_stack.sv > "$out/fault/spill/svr_alloc_stack.sv"
+cmp -s rtl/alloc/svr_alloc_stack.sv "$out/fault/spill/svr_alloc_stack.sv" \
+  && fail "planted fault does not apply"
+
+tasks=(${ALLOC_FORMAL_TASKS:-bmc_small fault_spill})
+declare -A pid
+for task in "${tasks[@]}"; do
+  sby -f -d "$out/$task" formal/alloc/svr_alloc.sby "$task" > "$out/$task.log" 2>&1 &
+  pid[$task]=$!
+done
+
+status=0
+printf '%-12s %-8s %-8s\n' task expected result
+for task in "${tasks[@]}"; do
+  wait "${pid[$task]}" || true
+  result=$(awk '{print $1; exit}' "$out/$task/status" 2>/dev/null || echo ERROR)
+  case $task in
+    fault_*) expected=FAIL ;;
+    *) expected=PASS ;;
+  esac
+  printf '%-12s %-8s %-8s\n' "$task" "$expected" "$result"
+  [ "$result" = "$expected" ] || status=1
+done
+[ "$status" -eq 0 ] || fail "see the logs in $out"
+echo "formal alloc: PASS"

@@ -1,0 +1,36 @@
+# ============================================================================
+# svr_alloc.sby : ownership and conservation of one allocator pool
+# ============================================================================
+
+[tasks]
+bmc         bmc    rtl    full
+bmc_small   bmc    rtl    small
+prove       pdr    rtl    full
+fault_spill bmc    faulty small
+
+[options]
+bmc: mode bmc
+pdr: mode prove
+full: depth 20
+small: depth 26
+faulty: expect fail
+
+[engines]
+bmc: smtbmc yices
+pdr: abc pdr
+
+[script]
+read_slang -DSVR_FORMAL --top svr_alloc_fv svr_pkg.sv svr_fifo.sv svr_rr_arb.sv svr_ram_1r1w.sv svr_alloc_pkg.sv svr_alloc_stack.sv svr_alloc_pool.sv svr_alloc_fv.sv
+prep -top svr_alloc_fv
+
+[files]
+full: build/formal/alloc/pkg/svr_pkg.sv
+small: build/formal/alloc/pkg_small/svr_pkg.sv
+rtl/common/svr_fifo.sv
+rtl/common/svr_rr_arb.sv
+rtl/common/svr_ram_1r1w.sv
+rtl/alloc/svr_alloc_pkg.sv
+rtl: rtl/alloc/svr_alloc_stack.sv
+faulty: build/formal/alloc/fault/spill/svr_alloc_stack.sv
+rtl/alloc/svr_alloc_pool.sv
+formal/alloc/svr_alloc_fv.sv

@@ -1,0 +1,379 @@
+// ============================================================================
+// svr_alloc_fv.sv : proof harness for one allocator pool
+// ============================================================================
+
+module svr_alloc_fv
+  import svr_pkg::*;
+#(
+    parameter int unsigned LineEnt = 2
+) (
+    input logic clk_i,
+
+    // free inputs, constrained below
+    input logic [NumEng-1:0]                 req_valid_i,
+    input logic [NumEng-1:0][PartW-1:0]      req_part_i,
+    input logic [NumEng-1:0]                 req_grow_i,
+    input logic                              take_i,
+    input logic [ PartW-1:0]                 take_part_i,
+    input logic                              free_valid_i,
+    input logic [ChunkPtrW-1:0]              free_ptr_i,
+    input logic                              push_valid_i,
+    input logic [ ListW-1:0]                 push_list_i,
+    input logic [ChunkPtrW-1:0]              push_ptr_i,
+    input logic                              lane_ready_i,
+    input logic                              rd_go_i,
+    input logic                              rd_err_i,
+    input logic                              wr_go_i,
+    input logic                              wr_err_i,
+    input logic [NumPart-1:0][PoolCntW-1:0]  quota_i,
+    input logic [NumPart-1:0][PoolCntW-1:0]  rsv_i
+);
+
+  localparam int unsigned NumStk   = NumList;
+  localparam int unsigned NumEnt   = 2 ** ChunkPtrW;
+  localparam int unsigned AreaLines = 8;
+  localparam int unsigned CountW   = ChunkPtrW + 2;
+
+  // Reset is asserted in the first cycle only. The proof harness alone
+  // relies on an initial value.
+  logic rst_ni;
+  /* verilator lint_off PROCASSINIT */  // the proof starts from this value
+  logic started_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_ni = started_q;
+
+  // ==========================================================================
+  // Pool under proof
+  // ==========================================================================
+  svr_pool_cfg_t                              cfg;
+  svr_alloc_pkg::alloc_preq_t [NumEng-1:0]    req;
+  logic        [NumEng-1:0]                   req_ready;
+  logic        [NumEng-1:0]                   rsp_valid;
+  svr_arsp_t   [NumEng-1:0]                   rsp;
+  logic        [NumPart-1:0]                  offer_valid;
+  logic        [NumPart-1:0][ChunkPtrW-1:0]   offer;
+  logic                                       free_ready;
+  logic        [ PartW-1:0]                   free_part;
+  logic                                       push_ready;
+  logic                                       sync_done;
+  logic        [NumPart-1:0][PoolCntW-1:0]    used;
+  logic        [NumPart-1:0]                  freed;
+  logic        [PoolCntW-1:0]                 avail;
+  logic        [NumStk-1:0][PoolCntW-1:0]     depth;
+  logic        [NumStk-1:0][PoolCntW-1:0]     lost;
+  logic                                       xfer_valid;
+  logic                                       xfer_ready;
+  svr_dreq_t                                  xfer_req;
+  svr_wdata_t                                 xfer_wdata;
+  logic                                       rd_valid;
+  svr_drd_t                                   rd;
+  logic                                       wr_valid;
+  svr_dwr_t                                   wr;
+  logic                                       err_valid;
+  svr_err_t                                   err;
+
+  always_comb begin
+    cfg             = '0;
+    cfg.stack_shift = 5'd7;
+    for (int unsigned e = 0; e < NumEng; e++) begin
+      req[e].part = req_part_i[e];
+      req[e].grow = req_grow_i[e];
+      req[e].half = 1'b0;
+    end
+  end
+
+  svr_alloc_pool #(
+      .IsChunk(0),
+      .StkBase(0),
+      .Head   (MoveHeadFrames),
+      .LineEnt(LineEnt)
+  ) u_pool (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg),
+      .quota_i        (quota_i),
+      .rsv_i          (rsv_i),
+      .bank_lsb_i     (6'd0),
+      .req_valid_i    (req_valid_i),
+      .req_i          (req),
+      .req_ready_o    (req_ready),
+      .rsp_valid_o    (rsp_valid),
+      .rsp_o          (rsp),
+      .take_i         (take_i),
+      .take_part_i    (take_part_i),
+      .offer_valid_o  (offer_valid),
+      .offer_o        (offer),
+      .free_valid_i   (free_valid_i),
+      .free_part_i    (free_part),
+      .free_ptr_i     (free_ptr_i),
+      .free_ready_o   (free_ready),
+      .push_valid_i   (push_valid_i),
+      .push_list_i    (push_list_i),
+      .push_ptr_i     (push_ptr_i),
+      .push_ready_o   (push_ready),
+      .sync_i         (1'b0),
+      .sync_done_o    (sync_done),
+      .used_o         (used),
+      .freed_o        (freed),
+      .avail_o        (avail),
+      .depth_o        (depth),
+      .lost_o         (lost),
+      .xfer_valid_o   (xfer_valid),
+      .xfer_ready_i   (xfer_ready),
+      .xfer_req_o     (xfer_req),
+      .xfer_wdata_o   (xfer_wdata),
+      .msch_rd_valid_i(rd_valid),
+      .msch_rd_i      (rd),
+      .msch_wr_valid_i(wr_valid),
+      .msch_wr_i      (wr),
+      .err_valid_o    (err_valid),
+      .err_ready_i    (1'b1),
+      .err_o          (err)
+  );
+
+  // ==========================================================================
+  // Entries held by the environment
+  // ==========================================================================
+  logic [NumEng-1:0][PartW-1:0] req_part_q;    // partition of each engine's request
+  logic [NumEnt-1:0]            pushed_q;      // ever pushed
+  logic [NumEnt-1:0]            alloc_q;       // handed out and not freed
+  logic [NumEnt-1:0][PartW-1:0] owner_q;
+  logic [CountW-1:0]            pushed_cnt_q;
+  logic                         take_go;
+  logic [ChunkPtrW-1:0]         take_ptr;
+
+  assign take_go   = take_i && offer_valid[take_part_i];
+  assign take_ptr  = offer[take_part_i];
+  assign free_part = owner_q[free_ptr_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pushed_q     <= '0;
+      alloc_q      <= '0;
+      owner_q      <= '0;
+      pushed_cnt_q <= '0;
+    end else begin
+      if (push_valid_i && push_ready) begin
+        pushed_q[push_ptr_i] <= 1'b1;
+        pushed_cnt_q         <= pushed_cnt_q + 1'b1;
+      end
+      for (int unsigned e = 0; e < NumEng; e++) begin
+        if (rsp_valid[e] && rsp[e].ok) begin
+          alloc_q[rsp[e].ptr] <= 1'b1;
+          owner_q[rsp[e].ptr] <= req_part_q[e];
+        end
+      end
+      if (take_go) begin
+        alloc_q[take_ptr] <= 1'b1;
+        owner_q[take_ptr] <= take_part_i;
+      end
+      if (free_valid_i && free_ready) begin
+        alloc_q[free_ptr_i] <= 1'b0;
+      end
+    end
+  end
+
+  // an engine has one request in the pool at a time, answered in order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_part_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < NumEng; e++) begin
+        if (req_valid_i[e] && req_ready[e]) begin
+          req_part_q[e] <= req_part_i[e];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Scheduler lane and DRAM, one read and one write in flight
+  // ==========================================================================
+  logic                                          rd_busy_q;
+  logic [StackW-1:0]                             rd_stk_q;
+  logic [2:0]                                    rd_line_q;
+  logic [CtxW-1:0]                               rd_ctx_q;
+  logic                                          wr_busy_q;
+  logic [StackW-1:0]                             wr_stk_q;
+  logic [2:0]                                    wr_line_q;
+  logic [CtxW-1:0]                               wr_ctx_q;
+  logic [LineEnt-1:0]                            wr_mask_q;
+  logic [LineEnt-1:0][ChunkPtrW-1:0]             wr_data_q;
+  logic [NumStk-1:0][AreaLines-1:0][LineEnt-1:0][ChunkPtrW-1:0] mem_q;
+  logic                                          take_req;
+
+  assign xfer_ready = lane_ready_i && (xfer_req.write ? !wr_busy_q : !rd_busy_q);
+  assign take_req   = xfer_valid && xfer_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_busy_q <= 1'b0;
+      wr_busy_q <= 1'b0;
+      rd_stk_q  <= '0;
+      rd_line_q <= '0;
+      rd_ctx_q  <= '0;
+      wr_stk_q  <= '0;
+      wr_line_q <= '0;
+      wr_ctx_q  <= '0;
+      wr_mask_q <= '0;
+      wr_data_q <= '0;
+    end else begin
+      if (rd_valid) rd_busy_q <= 1'b0;
+      if (wr_valid) wr_busy_q <= 1'b0;
+      if (take_req && !xfer_req.write) begin
+        rd_busy_q <= 1'b1;
+        rd_stk_q  <= xfer_req.tag.idx[StackW-1:0];
+        rd_line_q <= xfer_req.addr[8:6];
+        rd_ctx_q  <= xfer_req.ctx;
+      end
+      if (take_req && xfer_req.write) begin
+        wr_busy_q <= 1'b1;
+        wr_stk_q  <= xfer_req.tag.idx[StackW-1:0];
+        wr_line_q <= xfer_req.addr[8:6];
+        wr_ctx_q  <= xfer_req.ctx;
+        for (int unsigned k = 0; k < LineEnt; k++) begin
+          wr_mask_q[k] <= xfer_wdata.strb[4*k];
+          wr_data_q[k] <= xfer_wdata.data[32*k+:ChunkPtrW];
+        end
+      end
+    end
+  end
+
+  // DRAM words start unknown; only written lines are read back
+  always_ff @(posedge clk_i) begin
+    if (wr_valid && wr.resp == RespOkay) begin
+      for (int unsigned k = 0; k < LineEnt; k++) begin
+        if (wr_mask_q[k]) begin
+          mem_q[wr_stk_q[1:0]][wr_line_q][k] <= wr_data_q[k];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rd_valid = rd_busy_q && rd_go_i;
+    rd       = '0;
+    rd.tag   = '{src: SrcAlloc, idx: TrkW'(rd_stk_q)};
+    rd.ctx   = rd_ctx_q;
+    rd.resp  = rd_err_i ? RespSlverr : RespOkay;
+    for (int unsigned k = 0; k < LineEnt; k++) begin
+      rd.data[32*k+:ChunkPtrW] = mem_q[rd_stk_q[1:0]][rd_line_q][k];
+    end
+    wr_valid = wr_busy_q && wr_go_i;
+    wr       = '0;
+    wr.tag   = '{src: SrcAlloc, idx: TrkW'(wr_stk_q)};
+    wr.ctx   = wr_ctx_q;
+    wr.resp  = wr_err_i ? RespSlverr : RespOkay;
+  end
+
+  // ==========================================================================
+  // Environment rules
+  // ==========================================================================
+  logic                             req_hold_q;
+  logic [NumEng-1:0]                req_wait_q;
+  logic [NumEng-1:0][PartW-1:0]     req_part_hold_q;
+  logic [NumEng-1:0]                req_grow_hold_q;
+  logic                             free_wait_q;
+  logic [ChunkPtrW-1:0]             free_ptr_hold_q;
+  logic                             push_wait_q;
+  logic [ChunkPtrW-1:0]             push_ptr_hold_q;
+  logic [ ListW-1:0]                push_list_hold_q;
+  logic [NumPart-1:0][PoolCntW-1:0] quota_q;
+  logic [NumPart-1:0][PoolCntW-1:0] rsv_q;
+
+  always_ff @(posedge clk_i) begin
+    req_hold_q       <= rst_ni;
+    req_wait_q       <= req_valid_i & ~req_ready;
+    req_part_hold_q  <= req_part_i;
+    req_grow_hold_q  <= req_grow_i;
+    free_wait_q      <= free_valid_i && !free_ready;
+    free_ptr_hold_q  <= free_ptr_i;
+    push_wait_q      <= push_valid_i && !push_ready;
+    push_ptr_hold_q  <= push_ptr_i;
+    push_list_hold_q <= push_list_i;
+    quota_q          <= quota_i;
+    rsv_q            <= rsv_i;
+  end
+
+  for (genvar e = 0; e < NumEng; e++) begin : g_req_env
+    assume property (@(posedge clk_i) !req_hold_q || !req_wait_q[e] ||
+                     (req_valid_i[e] && req_part_i[e] == req_part_hold_q[e] &&
+                      req_grow_i[e] == req_grow_hold_q[e]));
+  end
+
+  // configuration constant after reset, reservation within quota less headroom
+  assume property (@(posedge clk_i) !req_hold_q || (quota_i == quota_q && rsv_i == rsv_q));
+  for (genvar p = 0; p < NumPart; p++) begin : g_cfg_env
+    assume property (@(posedge clk_i)
+      32'(rsv_i[p]) + MoveHeadFrames <= 32'(quota_i[p]) && quota_i[p] < PoolCntW'(NumEnt));
+  end
+
+  assume property (@(posedge clk_i) !req_hold_q || !free_wait_q ||
+                   (free_valid_i && free_ptr_i == free_ptr_hold_q));
+  assume property (@(posedge clk_i) !rst_ni || !free_valid_i || alloc_q[free_ptr_i]);
+  assume property (@(posedge clk_i) !req_hold_q || !push_wait_q ||
+                   (push_valid_i && push_ptr_i == push_ptr_hold_q &&
+                    push_list_i == push_list_hold_q));
+  assume property (@(posedge clk_i) !rst_ni || !push_valid_i || !pushed_q[push_ptr_i]);
+  assume property (@(posedge clk_i) !rst_ni || !take_i || offer_valid[take_part_i]);
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  logic [CountW-1:0] total;
+
+  always_comb begin
+    total = '0;
+    for (int unsigned j = 0; j < NumStk; j++) begin
+      total = total + CountW'(depth[j]) + CountW'(lost[j]);
+    end
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      total = total + CountW'(used[p]);
+    end
+  end
+
+  // An entry is handed out only when it was pushed and is not held
+  for (genvar e = 0; e < NumEng; e++) begin : g_own
+    a_own_engine :
+    assert property (@(posedge clk_i) !rst_ni || !(rsp_valid[e] && rsp[e].ok) ||
+                     (pushed_q[rsp[e].ptr] && !alloc_q[rsp[e].ptr]));
+  end
+
+  a_own_take :
+  assert property (@(posedge clk_i) !rst_ni || !take_go ||
+                   (pushed_q[take_ptr] && !alloc_q[take_ptr]));
+
+  // no entry handed out twice in one cycle
+  logic twice;
+
+  always_comb begin
+    twice = 1'b0;
+    for (int unsigned e = 0; e < NumEng; e++) begin
+      if (rsp_valid[e] && rsp[e].ok && take_go && rsp[e].ptr == take_ptr) twice = 1'b1;
+      for (int unsigned f = e + 1; f < NumEng; f++) begin
+        if (rsp_valid[e] && rsp[e].ok && rsp_valid[f] && rsp[f].ok && rsp[e].ptr == rsp[f].ptr) begin
+          twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_own_same_cycle :
+  assert property (@(posedge clk_i) !rst_ni || !twice);
+
+  // free + allocated + lost == pushed
+  a_conservation :
+  assert property (@(posedge clk_i) !rst_ni || total == pushed_cnt_q);
+
+  // use within quota
+  for (genvar p = 0; p < NumPart; p++) begin : g_quota
+    a_quota :
+    assert property (@(posedge clk_i) !rst_ni || used[p] <= quota_i[p]);
+  end
+
+endmodule
