@@ -67,6 +67,7 @@ module tb_csr;
   logic                                          clear_valid;
   logic                                          clear_ready;
   logic           [ MemLineW-1:0]                clear_line;
+  svr_mode_e                                     clear_mode;
   logic                                          clear_done;
   logic                                          disp_valid;
   svr_lop_e                                      disp_op;
@@ -130,6 +131,7 @@ module tb_csr;
       .csr_mdc_clear_valid_o  (clear_valid),
       .csr_mdc_clear_ready_i  (clear_ready),
       .csr_mdc_clear_line_o   (clear_line),
+      .csr_mdc_clear_mode_o   (clear_mode),
       .mdc_csr_clear_done_i   (clear_done),
       .mdc_csr_clear_fail_i   (clear_fail),
       .csr_alloc_push_valid_o (push_valid),
@@ -315,6 +317,7 @@ module tb_csr;
   int unsigned clear_done_timer = 0;
   bit clear_taken = 1'b0;
   longint unsigned last_clear_line;
+  svr_mode_e       last_clear_mode;
   int unsigned busy_cycles = 6;
   int unsigned busy_timer[NumRegion];
   bit model_on = 1'b1;
@@ -357,6 +360,7 @@ module tb_csr;
           clear_taken      <= 1'b1;
           clear_timer      <= 0;
           last_clear_line  <= clear_line;
+          last_clear_mode  <= clear_mode;
           clear_done_timer <= clear_done_delay;
           if (clear_done_delay == 0) begin
             clear_done  <= !clear_fails;
@@ -1272,6 +1276,7 @@ module tb_csr;
       line = (longint'(table_model[0].desc) << 6) + page;
       expect_eq(clear_count, clears + 1, "page clears");
       expect_eq(last_clear_line, line, "page clear line");
+      expect_eq(longint'(last_clear_mode), longint'(ModeCip), "page clear mode");
       rd_expect(SVR_IRQ_STATUS, SVR_IRQ_CLEAR_DONE_MASK, "IRQ_STATUS after a page clear");
       rd_expect(SVR_ERR_COUNT, 0, "ERR_COUNT after a page clear");
       wr(SVR_IRQ_STATUS, SVR_IRQ_ALL_MASK);
@@ -1333,6 +1338,7 @@ module tb_csr;
       expect_eq(clear_count, clears + 1, "tiered page clears");
       expect_eq(last_clear_line, (longint'(table_model[6].desc) << 6) + page,
                 "tiered page clear line");
+      expect_eq(longint'(last_clear_mode), longint'(ModeTiered), "tiered page clear mode");
       rd_expect(SVR_IRQ_STATUS, SVR_IRQ_CLEAR_DONE_MASK, "IRQ_STATUS after a tiered page clear");
       rd_expect(SVR_ERR_COUNT, 0, "ERR_COUNT after a tiered page clear");
       wr(SVR_IRQ_STATUS, SVR_IRQ_ALL_MASK);

@@ -45,6 +45,7 @@ module svr_csr
     output logic                csr_mdc_clear_valid_o,
     input  logic                csr_mdc_clear_ready_i,
     output logic [MemLineW-1:0] csr_mdc_clear_line_o,
+    output svr_mode_e           csr_mdc_clear_mode_o,
     input  logic                mdc_csr_clear_done_i,
     input  logic                mdc_csr_clear_fail_i,
 
@@ -398,6 +399,7 @@ module svr_csr
       .csr_mdc_clear_valid_o (csr_mdc_clear_valid_o),
       .csr_mdc_clear_ready_i (csr_mdc_clear_ready_i),
       .csr_mdc_clear_line_o  (csr_mdc_clear_line_o),
+      .csr_mdc_clear_mode_o  (csr_mdc_clear_mode_o),
       .mdc_csr_clear_done_i  (mdc_csr_clear_done_i),
       .mdc_csr_clear_fail_i  (mdc_csr_clear_fail_i),
       .csr_alloc_push_valid_o(csr_alloc_push_valid_o),

@@ -39,6 +39,7 @@ module svr_csr_cmd
     output logic                csr_mdc_clear_valid_o,
     input  logic                csr_mdc_clear_ready_i,
     output logic [MemLineW-1:0] csr_mdc_clear_line_o,
+    output svr_mode_e           csr_mdc_clear_mode_o,
     input  logic                mdc_csr_clear_done_i,
     input  logic                mdc_csr_clear_fail_i,
 
@@ -123,6 +124,7 @@ module svr_csr_cmd
   logic [MemLineW-1:0] walk_hi_q;
   logic clear_valid_q;
   logic [MemLineW-1:0] clear_line_q;
+  svr_mode_e clear_mode_q;
   logic push_valid_q;
   svr_push_t push_q;
   logic sync_req_q;
@@ -298,6 +300,7 @@ module svr_csr_cmd
       walk_hi_q     <= '0;
       clear_valid_q <= 1'b0;
       clear_line_q  <= '0;
+      clear_mode_q  <= ModeBypass;
       push_valid_q  <= 1'b0;
       push_q        <= '0;
       sync_req_q    <= 1'b0;
@@ -388,6 +391,7 @@ module svr_csr_cmd
           end else begin
             clear_valid_q <= 1'b1;
             clear_line_q  <= table_desc_line + MemLineW'(page_q);
+            clear_mode_q  <= table_entry.mode;
             state_q       <= CmdClearReq;
           end
         end
@@ -447,6 +451,7 @@ module svr_csr_cmd
   assign csr_mdc_walk_hi_o = walk_hi_q;
   assign csr_mdc_clear_valid_o = clear_valid_q;
   assign csr_mdc_clear_line_o = clear_line_q;
+  assign csr_mdc_clear_mode_o = clear_mode_q;
   assign csr_alloc_push_valid_o = push_valid_q;
   assign csr_alloc_push_o = push_q;
   assign csr_alloc_sync_req_o = sync_req_q;
