@@ -658,6 +658,7 @@ module tb_move;
       LopAbort: begin
         if (!lk_valid[e] || lk_page[e] != page) fail("abort without the lock");
         if (rd_out[e] != 0) fail("abort with copy reads in flight");
+        if (op.poison) desc_mem[page].poison = 1'b1;
         lk_valid[e] = 1'b0;
         r.status = EngOk;
         push_rsp(r);

@@ -238,6 +238,7 @@ task automatic t_copy_err();
     fail("copy error log entry");
   end
   if (dest_returns[0] != 1) fail("destination not returned");
+  if (!desc_mem[900].poison) fail("copy read error did not poison the page");
 
   // And on the repack engine
   cmp_page_random(901, 9, 3);
@@ -249,6 +250,7 @@ task automatic t_copy_err();
   err = pop_err(1);
   if (err.code != ErrCopy || err.addr != HostAddrW'((901 << 12) + (40 << 6))) fail("repack error log");
   if (capfail[9]) fail("copy error counted as a capacity failure");
+  if (!desc_mem[901].poison) fail("repack copy read error did not poison the page");
 endtask
 
 task automatic t_write_err();
@@ -262,8 +264,10 @@ task automatic t_write_err();
   err = pop_err(0);
   if (err.code != ErrCopy || err.part != 10 || err.addr != HostAddrW'(1000 << 12)) fail("write error log");
   if (!desc_mem[1000].tier) fail("descriptor changed by an aborted move");
+  if (!desc_mem[1000].poison) fail("destination write error did not poison the page");
+  // A poisoned page is not moved again
   run_move(MoveDemote, 1000, 1'b1, d);
-  expect_status(d, MvCommitted);
+  expect_status(d, MvBusy);
 endtask
 
 task automatic t_fence();

@@ -487,6 +487,7 @@ package svr_pkg;
     logic [EngW-1:0]       eng;
     logic [CopySlotW-1:0]  slot;        // copy read slot
     logic                  hold;        // lock: hold the page from the start
+    logic                  poison;      // abort: poison the page in its old layout
     logic                  force_age;   // age: demote whatever the hotness
     logic [PartW-1:0]      part;        // owner, for age the ring's partition
     logic [RegionW-1:0]    region;

@@ -160,8 +160,9 @@ module svr_copy
         ctl_op.op = LopCommit;
       end
       CpReturn: begin
-        ctl_valid = locked_q && !abort_sent_q;
-        ctl_op.op = LopAbort;
+        ctl_valid     = locked_q && !abort_sent_q;
+        ctl_op.op     = LopAbort;
+        ctl_op.poison = copy_err_q || wr_err;
       end
       default: begin
         ctl_valid = 1'b0;
