@@ -1295,7 +1295,8 @@ module tb_ldec;
       p = wr_pend[key];
       if (!p.access) fail("write request for a local completion");
       wctx = svr_wrctx_t'(req.ctx);
-      if (wctx.managed != (p.lop.mode != ModeBypass) || wctx.desc_line != p.lop.desc_line) begin
+      if (wctx.managed != (p.lop.mode != ModeBypass) || wctx.desc_line != p.lop.desc_line ||
+          wctx.part != p.lop.part || wctx.region != p.lop.region) begin
         fail("write context");
       end
       if (req.narrow != p.narrow) fail("write narrow flag");

@@ -78,7 +78,7 @@ package svr_pkg;
   // ==========================================================================
   localparam int unsigned RdqDepth    = 128;
   localparam int unsigned WrqDepth    = 64;
-  localparam int unsigned CtxW        = 32;
+  localparam int unsigned CtxW        = 40;
 
   // Entries of the scheduler's clients: host path (svr_ldec, also copy
   // reads), svr_mdc, svr_alloc, svr_tier (ring and copy writes), svr_rpk
@@ -387,6 +387,8 @@ package svr_pkg;
   // Context of a host line write, carried in svr_dreq_t.ctx
   typedef struct packed {
     logic                  managed;    // descriptor-managed: poison the page on error
+    logic [PartW-1:0]      part;       // for the error log
+    logic [RegionW-1:0]    region;
     logic                  rsvd;
     logic [MemLineW-1:0]   desc_line;
   } svr_wrctx_t;
