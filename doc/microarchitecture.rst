@@ -295,7 +295,8 @@ Descriptor banks        4 x 256 x 512                   ``svr_ram_1p``, bank b h
                                                         and 2b+1
 State bits              4 x 128 x 8                     flops (valid, pending, dirty, pinned)
 Pseudo-LRU              128 x 7                         flops
-Update buffer           8 x 512                         flops
+Update buffer           16 x (512 + 14)                 flops
+Layout words            4 x 256 x 14                    ``svr_ram_1p`` beside each bank
 Write-back buffer       8 x 512                         ``svr_ram_1r1w``
 MSHR wait queues        16 x 4 operations               ``svr_ram_1r1w``
 Fill data               16 x 512                        ``svr_ram_1r1w``
@@ -312,8 +313,8 @@ end of cycle *t* + 5 and offered to ``svr_ldec`` in cycle *t* + 6.
 =====  ===================================================================
 Stage  Work
 =====  ===================================================================
-S0     Issue from the replay engine, the internal sources or ``svr_lcmp``;
-       tag read
+S0     Issue from the replay engine, the engine queues, the internal
+       sources or ``svr_lcmp``; tag read
 S1     Tag RAM output and the state bits of the set registered, with the
        tag write and state update of the cycle merged in
 S2     Hit stage: 8-way compare, victim choice, MSHR and write-back buffer
@@ -321,16 +322,20 @@ S2     Hit stage: 8-way compare, victim choice, MSHR and write-back buffer
 S3     Bank read of the way, skipped when the update buffer holds it
 S4     Bank output registered; final update-buffer compare; install data
        read
-M      Modify slot (``svr_plc``), update-buffer write, write-back copy,
-       output FIFO push
+M      Modify slot (``svr_plc``, lock slots), update-buffer write,
+       write-back copy, output FIFO push, NACK
 =====  ===================================================================
 
 The stages behind S0 never stall. Issue is held instead in three cases: the
 output FIFO could not take every operation in flight, the update buffer
 could not take one more new descriptor, or a tag write (a miss two cycles
 earlier) holds the tag RAM port. ``lcmp_mdc_ready_o`` depends on registers
-only. The replay engine has priority, and internal operations alternate
-with host operations.
+only. The replay engine has priority. The engines and the internal
+operations take turns among themselves and alternate with host operations,
+so the host stream runs at one operation per cycle while they are idle.
+Every NACK, including a refusal for an MSHR or a way in S2, leaves from the
+modify slot one cycle after it, so NACKs and placements of one descriptor
+are made in order.
 
 The 8-way tag compare, the MSHR compare (MSHR set and way against the hit
 way) and the write-back buffer compare are all made in S2. The victim
@@ -343,11 +348,12 @@ modify slot.
 5.2 Update buffer
 -----------------
 
-Every descriptor change (host write, poison, clear, install) is written to
-the 8-entry update buffer in the modify slot. An entry is drained to its
-bank in a cycle in which S3 does not read that bank, one entry per cycle.
-There is at most one entry per descriptor, so successive updates merge.
-Forwarding follows three rules:
+Every descriptor change (host write, hotness count, engine operation,
+poison, clear, install) is written to the 16-entry update buffer in the
+modify slot, together with its layout word (section 6.3). An entry is
+drained to its bank in a cycle in which S3 does not read that bank, one
+entry per cycle. There is at most one entry per descriptor, so successive
+updates merge. Forwarding follows three rules:
 
 - S2 compares the descriptor with the buffer. A match skips the bank read,
   and the entry is then held until the operation reaches the modify slot.
@@ -358,19 +364,9 @@ Forwarding follows three rules:
   least one cycle and never coincides with a read of its bank, so an
   operation that read the bank before the drain always finds the entry.
 
-The following table gives the measured issue rate with ``svr_ldec``
-always ready (``mdc_update_rate``). A write to a descriptor that is not in
-the buffer needs a free or clean entry, so many distinct descriptors
-written in turn are limited by the drain rate of one entry per cycle.
-
-======================================  ======================
-Write stream                            Operations per cycle
-======================================  ======================
-2,000 writes to one page                1.000
-2,000 writes over 8 pages               0.857
-2,000 writes over 32 pages of one bank  0.525
-2,000 reads over 64 cached pages        1.000
-======================================  ======================
+Issue is held when the reusable entries do not cover every operation in S1
+and S2, every write behind S2 that does not hold its own entry, and the
+operation being issued. The issue rates are given in section 6.7.
 
 5.3 Misses
 ----------
@@ -429,16 +425,21 @@ write-back errors, poison, page clear, walk.
   write stream to one set cannot hold the walk.
   ``mdc_csr_walk_done_o`` pulses once every set is passed and every walk
   write-back is answered. The next walk starts after the request drops.
-- Page clear: the descriptor becomes all zeros and dirty. A miss takes a
-  way without a fill, and a clear of a pending descriptor is retried until
-  the fill is done. ``mdc_csr_clear_done_o`` pulses in the cycle after the
-  modify slot applies it.
+- Page clear: in a compress-in-place region the descriptor becomes all
+  zeros and dirty. A miss takes a way without a fill, and a clear of a
+  pending descriptor is retried until the fill is done.
+  ``mdc_csr_clear_done_o`` pulses in the cycle after the modify slot
+  applies it. A clear in a tiered region is described in section 6.5.
 - Poison: an ``msch_wr`` error with source ``SrcHostWr`` is queued (64
   entries, more than the 56 host writes that can be outstanding). With
   ``managed`` set, the descriptor's poison bit is set. A poison that misses
   only starts the fetch and is retried until it hits, so a failed fetch
   does not lose it. ``ErrHostWr`` is logged once, when the poison is
-  applied, or at once without ``managed``.
+  applied or dropped, or at once without ``managed``.
+
+A poison or a clear that cannot be applied gives up within a bounded
+number of retries, and write-back errors are offered round robin (section
+6.6).
 
 The following table lists the logged errors. Only one is logged per cycle.
 
@@ -449,69 +450,12 @@ ErrDescFill   failed fill, at its install           descriptor DRAM address
 ErrDescWb     failed write-back, first hit stage    descriptor DRAM address
 ErrHostWr     host write error, when handled        DRAM address of
                                                     ``desc_line`` in the context
+ErrCmd        page clear given up                   descriptor DRAM address
 ============  ====================================  ===========================
 
-5.6 Page-move operations
-------------------------
+5.6 Tiered mode
+---------------
 
-The page-move operations are specified here and built with ``svr_tier`` and
-``svr_rpk``. Each copy engine (one in ``svr_tier``, one in ``svr_rpk``) owns
-one lock slot holding a way, a hold bit and a 64-bit dirty vector. Every
-operation passes the pipeline and is answered through the mop stream with
-``PlaceNone``.
-
-==========  ==============================================================
-Operation   Effect
-==========  ==============================================================
-LopLock     Fetches the descriptor like a read, pins its way and clears the
-            engine's dirty vector. Answered ``RespOkay`` with the
-            descriptor, or ``RespSlverr`` with ``ErrCmd`` when the page is
-            already locked or poisoned. A second lock by the owning engine
-            sets the hold bit instead.
-LopCommit   Fails with ``RespSlverr`` and ``ErrCmd`` when any dirty bit is
-            set or the page was poisoned during the move. Otherwise it
-            replaces the descriptor with the engine's staged descriptor,
-            sets the dirty bit, releases the lock and pulses
-            ``mdc_hif_wake_o``.
-LopAbort    Releases the lock and keeps the old descriptor, and pulses
-            ``mdc_hif_wake_o``.
-==========  ==============================================================
-
-A host write to a locked page that is placed sets the engine's dirty bit of
-its line in the modify slot, so the bit is set in hit-stage order. A write
-that cannot be placed in the old layout, and every write to a held page, is
-NACKed. The staged descriptor is a register written by the engine before it
-sends the commit, which it does only after every destination write is
-accepted downstream.
-
-5.7 Placement of tiered pages
------------------------------
-
-Tiered regions cannot be committed in this release. An operation that
-reaches the cache with mode ``ModeTiered``, or with a page-move code, is
-answered ``RespSlverr`` with ``ErrCmd``. The following table specifies the
-placement that ``svr_plc`` will make for tiered pages, built with the
-allocator. *L* is the line's class in the descriptor and *c* the natural
-class of a written line.
-
-=======================  =========  ==========================================================
-Page                     Operation  Placement
-=======================  =========  ==========================================================
-poisoned                 any        ``PlaceNone``, SLVERR, ``ErrPoison``, no change
-uncompressed             read       ``PlaceFrame``, raw; ``PlaceNone`` (zero line) when *L* is 0
-uncompressed             write      ``PlaceFrame``, raw; *L* becomes *c*
-compressed, no storage   read       ``PlaceNone``, zero line
-compressed, no storage   write      *c* = 0: ``PlaceNone``, no change. Otherwise a frame is
-                                    taken, charged to the partition, which is recorded in
-                                    ``part``; the page becomes uncompressed with every other
-                                    class 0, and the line is placed as above
-compressed               read       slot valid for the line: ``PlaceSlot``, raw. Otherwise
-                                    ``PlacePacked`` with class *L*, ``PlaceNone`` when *L* is 0
-compressed               write      *c* <= *L*: ``PlacePacked`` in the stored form of *L*, and
-                                    the line's slot, if any, is freed. Otherwise the line's slot
-                                    or a free usable slot: ``PlaceSlot``, raw. Otherwise
-                                    ``PlaceNack`` and a repack request (page, partition)
-=======================  =========  ==========================================================
-
-A slot is usable only when its offset lies at or above the packed end of
-the page.
+Placement of tiered pages, the page-move operations of the copy engines
+and their lock slots, and the page clear of tiered pages are described in
+section 6.

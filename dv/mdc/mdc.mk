@@ -5,15 +5,16 @@
 MDC_TESTS := mdc_random mdc_random_err mdc_hit_miss mdc_evict mdc_nack mdc_fill_err mdc_wb_err \
              mdc_walk_clear mdc_poison mdc_update_rate mdc_reset mdc_random_int mdc_wb_order \
              mdc_walk_traffic mdc_wb_err_remiss mdc_clear_traffic mdc_poison_fill_err \
-             mdc_stall_same_page
+             mdc_stall_same_page mdc_tier_place mdc_tier_engine mdc_tier_commit_poison \
+             mdc_tier_clear_locked mdc_tier_age mdc_tier_hot mdc_tier_pipe_stall \
+             mdc_poison_fetch_fail mdc_clear_pinned mdc_wb_err_turns
 MDC_SRC   := $(shell cat rtl/svr_common.f rtl/svr_mdc.f) $(shell cat rtl/svr_common_chk.f) \
-             rtl/mdc/svr_mdc_chk.sv rtl/mdc/svr_mdc_data_chk.sv rtl/mdc/svr_mdc_mshr_chk.sv \
-             rtl/mdc/svr_mdc_wb_chk.sv rtl/mdc/svr_mdc_int_chk.sv dv/mdc/tb_mdc.sv
+             $(shell cat rtl/svr_mdc_chk.f) dv/mdc/tb_mdc.sv
 MDC_BIN   := $(BUILD)/mdc/tb_mdc
 
 TESTS += $(MDC_TESTS)
 
-$(MDC_BIN): $(MDC_SRC) dv/mdc/tb_mdc_tests.svh
+$(MDC_BIN): $(MDC_SRC) dv/mdc/tb_mdc_tests.svh dv/mdc/tb_mdc_tier.svh
 	@mkdir -p $(BUILD)/mdc
 	@$(VERILATOR) $(VL_SIM_FLAGS) -Idv/mdc --top-module tb_mdc --Mdir $(BUILD)/mdc -o tb_mdc \
 	    $(MDC_SRC) > $(BUILD)/mdc/build.log 2>&1 \
@@ -27,7 +28,7 @@ MDC_ASAP7_BIN := $(BUILD)/mdc/asap7/tb_mdc
 
 TESTS += mdc_random_asap7
 
-$(MDC_ASAP7_BIN): $(MDC_SRC) dv/mdc/tb_mdc_tests.svh
+$(MDC_ASAP7_BIN): $(MDC_SRC) dv/mdc/tb_mdc_tests.svh dv/mdc/tb_mdc_tier.svh
 	@mkdir -p $(BUILD)/mdc/asap7
 	@$(VERILATOR) $(VL_SIM_FLAGS) -DSVR_ASAP7_MACROS -Idv/mdc --top-module tb_mdc \
 	    --Mdir $(BUILD)/mdc/asap7 -o tb_mdc $(MDC_SRC) $(shell cat rtl/svr_asap7_models.f) \

@@ -340,6 +340,20 @@ module tb_mdc;
   int unsigned  out_cycle[int];
   bit           trk_busy[int];
   bit           poison_due[logic [MemLineW-1:0]];
+
+  // results of tiered host ops and engine traffic, checked by the tests
+  svr_mop_t     t_mop[int];
+  svr_nack_t    t_nack[int];
+  svr_mop_t     eng_mop_q[$];
+  svr_ersp_t    eng_rsp_q[$];
+  svr_free_t    free_q[$];
+  svr_pgref_t   append_q[$];
+  svr_pgref_t   promote_q[$];
+  svr_pgref_t   rpk_q[$];
+  int unsigned  take_count[int];
+  int unsigned  force_count[int];
+  int unsigned  clear_fail_count;
+  int unsigned  clear_done_count;
   bit           undefined_line[logic [MemLineW-1:0]];
 
   function automatic bit managed(input svr_cop_t c);
@@ -359,7 +373,9 @@ module tb_mdc;
     if (ops.exists(t)) fail($sformatf("tracker %0d reused in flight", t));
     ops[t]    = c;
     op_seq[t] = issue_seq++;
-    if (managed(c)) begin
+    if (c.lop.mode == ModeTiered) begin
+      // checked by the tiered runner
+    end else if (managed(c)) begin
       void'(model_get(c.lop.desc_line));
       dq[c.lop.desc_line].push_back(t);
     end else begin
@@ -375,9 +391,21 @@ module tb_mdc;
     logic [ClassW-1:0] cls;
     svr_resp_e resp;
     svr_err_e code;
+    if (m.lop.op == LopCopyRd || m.lop.op == LopCommit) begin
+      eng_mop_q.push_back(m);
+      return;
+    end
     t = int'(m.lop.trk);
     if (!ops.exists(t)) fail($sformatf("output for tracker %0d not in flight", t));
     c = ops[t];
+    if (c.lop.mode == ModeTiered) begin
+      if (m.lop != c.lop) fail("operation fields changed in the cache");
+      t_mop[t] = m;
+      ops.delete(t);
+      trk_busy.delete(t);
+      outputs++;
+      return;
+    end
     if (m.lop != c.lop) fail("operation fields changed in the cache");
     // no later operation passes a bypass operation
     if (bq.size() > 0 && bq[0] != t && op_seq[bq[0]] < op_seq[t]) begin
@@ -450,6 +478,14 @@ module tb_mdc;
     t = int'(n.trk);
     if (!ops.exists(t)) fail("NACK for a tracker not in flight");
     c = ops[t];
+    if (c.lop.mode == ModeTiered) begin
+      if (n.part != c.lop.part || n.op != c.lop.op) fail("NACK fields");
+      t_nack[t] = n;
+      ops.delete(t);
+      trk_busy.delete(t);
+      nacks++;
+      return;
+    end
     if (!allow_nack) fail($sformatf("unexpected NACK of tracker %0d", t));
     if (!managed(c) || n.part != c.lop.part || n.op != c.lop.op) fail("NACK fields");
     pos = -1;
@@ -466,6 +502,19 @@ module tb_mdc;
       if (ldec_valid && ldec_ready) sb_output(ldec_op);
       if (nack_valid) sb_nack(nack);
       if (wake) wakes++;
+      if (eng_rsp_valid) eng_rsp_q.push_back(eng_rsp);
+      if (free_valid && free_ready) free_q.push_back(free_data);
+      if (debug && (free_valid || u_dut.free_push)) $display("%0d free valid %0d ready %0d push %0d data %p", cycle, free_valid, free_ready, u_dut.free_push, free_data);
+      if (append_valid) append_q.push_back(append_pg);
+      if (promote_valid) promote_q.push_back(promote_pg);
+      if (rpk_valid) rpk_q.push_back(rpk_pg);
+      if (frame_take) take_count[int'(frame_part)] = take_count.exists(int'(frame_part)) ?
+                                                     take_count[int'(frame_part)] + 1 : 1;
+      for (int p = 0; p < NumPart; p++) begin
+        if (force_vec[p]) force_count[p] = force_count.exists(p) ? force_count[p] + 1 : 1;
+      end
+      if (clear_fail) clear_fail_count++;
+      if (clear_done) clear_done_count++;
       if (err_valid && debug) $display("%0d err %0d addr %h", cycle, err.code, err.addr);
       if (nack_valid && debug) $display("%0d nack trk %0d", cycle, nack.trk);
       if (err_valid) begin
@@ -497,6 +546,26 @@ module tb_mdc;
         lcmp_op    <= drv_q[0];
       end else begin
         lcmp_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Engine operations, one queue per engine
+  svr_eop_t eng_drv_q[NumEng][$];
+
+  always @(posedge clk) begin
+    for (int e = 0; e < NumEng; e++) begin
+      if (!rst_n) begin
+        eng_valid[e] <= 1'b0;
+        eng_op[e]    <= '0;
+      end else begin
+        if (eng_valid[e] && eng_ready[e]) void'(eng_drv_q[e].pop_front());
+        if (eng_drv_q[e].size() > 0) begin
+          eng_valid[e] <= 1'b1;
+          eng_op[e]    <= eng_drv_q[e][0];
+        end else begin
+          eng_valid[e] <= 1'b0;
+        end
       end
     end
   end
@@ -690,6 +759,7 @@ module tb_mdc;
   // ==========================================================================
   // Tests
   // ==========================================================================
+  `include "tb_mdc_tier.svh"
   `include "tb_mdc_tests.svh"
 
   initial begin
@@ -704,8 +774,6 @@ module tb_mdc;
     hold_wb_resp = 1'b0;
     ldec_hold    = 1'b0;
     clear_mode   = ModeCip;
-    eng_valid    = '0;
-    eng_op       = '0;
     eng_stage    = '0;
     pool_cfg     = '0;
     frame_valid  = '0;

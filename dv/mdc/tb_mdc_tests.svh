@@ -345,6 +345,9 @@
     int unsigned start;
     int unsigned accepted;
     real rate;
+    real rate_eight;
+    real rate_bank;
+    real rate_random;
     msch_ready_pct = 100;
     ldec_ready_pct = 100;
     gap_pct = 0;
@@ -379,8 +382,9 @@
       if (lcmp_valid && lcmp_ready) accepted++;
       @(posedge clk);
     end
+    rate_eight = real'(n) / real'(cycle - start);
     $display("THROUGHPUT mdc_update_rate: %0d writes over eight pages in %0d cycles, %0.3f per cycle",
-             n, cycle - start, real'(n) / real'(cycle - start));
+             n, cycle - start, rate_eight);
     quiesce();
 
     // 32 pages in one bank, so every write reads the bank and drains wait
@@ -390,15 +394,27 @@
     for (int i = 0; i < n; i++) begin
       drv_q.push_back(make_op(LopWrite, line_of(32 + i % 32, 0), i % 64, 4'($urandom_range(8))));
     end
-    while (!(lcmp_valid && lcmp_ready)) @(posedge clk);
-    start = cycle;
-    accepted = 0;
-    while (accepted < n) begin
-      if (lcmp_valid && lcmp_ready) accepted++;
-      @(posedge clk);
+    measure_rate(n, rate_bank);
+    $display("THROUGHPUT mdc_update_rate: %0d writes over 32 pages of one bank, %0.3f per cycle",
+             n, rate_bank);
+    quiesce();
+
+    // random pages spread over the cache: sets 64 to 127 filled with eight
+    // pages each, so the pages lie in every way and so in every bank
+    for (int i = 0; i < 512; i++) begin
+      send_op(LopRead, line_of(64 + i % 64, i / 64), 0, '0);
+      if (i % 16 == 15) drain();
     end
-    $display("THROUGHPUT mdc_update_rate: %0d writes over 32 pages of one bank in %0d cycles, %0.3f per cycle",
-             n, cycle - start, real'(n) / real'(cycle - start));
+    drain();
+    for (int i = 0; i < n; i++) begin
+      int unsigned k;
+      k = $urandom_range(511);
+      drv_q.push_back(make_op(LopWrite, line_of(64 + k % 64, k / 64), $urandom_range(63),
+                              4'($urandom_range(8))));
+    end
+    measure_rate(n, rate_random);
+    $display("THROUGHPUT mdc_update_rate: %0d writes over 512 random pages, %0.3f per cycle",
+             n, rate_random);
     quiesce();
 
     // reads over 64 cached pages
@@ -420,6 +436,23 @@
     flush();
     check_dram();
     if (rate < 0.99) fail($sformatf("update rate %0.3f below one per cycle", rate));
+    if (rate_eight < 0.99) fail($sformatf("eight-page rate %0.3f below one per cycle", rate_eight));
+    if (rate_random < 0.95) fail($sformatf("random-page rate %0.3f below 0.95", rate_random));
+    if (rate_bank < 0.69) fail($sformatf("one-bank rate %0.3f below 0.69", rate_bank));
+  endtask
+
+  // Accepted writes per cycle from the first handshake of the queued stream
+  task automatic measure_rate(input int unsigned n, output real r);
+    int unsigned start;
+    int unsigned accepted;
+    while (!(lcmp_valid && lcmp_ready)) @(posedge clk);
+    start    = cycle;
+    accepted = 0;
+    while (accepted < n) begin
+      if (lcmp_valid && lcmp_ready) accepted++;
+      @(posedge clk);
+    end
+    r = real'(n) / real'(cycle - start);
   endtask
 
   // ==========================================================================
@@ -920,6 +953,16 @@
       "mdc_clear_traffic": test_clear_traffic();
       "mdc_poison_fill_err": test_poison_fill_err();
       "mdc_stall_same_page": test_stall_same_page();
+      "mdc_tier_place":  test_tier_place();
+      "mdc_tier_engine": test_tier_engine();
+      "mdc_tier_commit_poison": test_tier_commit_poison();
+      "mdc_tier_clear_locked": test_tier_clear_locked();
+      "mdc_tier_age":    test_tier_age();
+      "mdc_tier_hot":    test_tier_hot();
+      "mdc_tier_pipe_stall": test_tier_pipe_stall();
+      "mdc_poison_fetch_fail": test_poison_fetch_fail();
+      "mdc_clear_pinned": test_clear_pinned();
+      "mdc_wb_err_turns": test_wb_err_turns();
       default:           fail("unknown test");
     endcase
   endtask

@@ -385,11 +385,11 @@ module svr_mdc
   always_comb begin
     oth_pick = oth_ptr_q;
     for (int k = 2; k >= 0; k--) begin
-      logic [1:0] c;
-      c = (oth_ptr_q + 2'(unsigned'(k))) >= 2'd3 ? oth_ptr_q + 2'(unsigned'(k)) - 2'd3 :
-                                                  oth_ptr_q + 2'(unsigned'(k));
-      if (oth_ok[c]) begin
-        oth_pick = c;
+      logic [2:0] c;
+      c = 3'(oth_ptr_q) + 3'(unsigned'(k));
+      c = c >= 3'd3 ? c - 3'd3 : c;
+      if (oth_ok[c[1:0]]) begin
+        oth_pick = c[1:0];
       end
     end
   end

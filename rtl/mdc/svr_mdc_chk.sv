@@ -33,7 +33,21 @@ module svr_mdc_chk
     input logic       [   MdcWayW-1:0]              victim_way,
     input logic                                     t_alloc,
     input logic       [   NumMshr-1:0]              mshr_valid,
-    input logic       [   NumMshr-1:0][MdcIdxW-1:0] mshr_idx
+    input logic       [   NumMshr-1:0][MdcIdxW-1:0] mshr_idx,
+    input logic       [   MdcWays-1:0]              lock_pin,
+    input logic                                     free_push,
+    input logic                                     free_in_ready,
+    input logic                                     mdc_alloc_free_valid_o,
+    input logic                                     mdc_alloc_free_ready_i,
+    input svr_free_t                                mdc_alloc_free_o,
+    input logic                                     mdc_alloc_frame_take_o,
+    input logic       [     PartW-1:0]              mdc_alloc_frame_part_o,
+    input logic       [   NumPart-1:0]              alloc_mdc_frame_valid_i,
+    input logic                                     mdc_tier_append_valid_o,
+    input svr_pgref_t                               mdc_tier_append_o,
+    input logic       [   NumPart-1:0]              tier_mdc_append_ok_i,
+    input logic                                     eng_res_valid,
+    input logic                                     eng_res_retry
 );
 
   logic mshr_dup;
@@ -102,8 +116,40 @@ module svr_mdc_chk
 
   a_victim_eligible :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    t_alloc |-> victim_ok && !way_pend[victim_way] && !way_pin[victim_way])
+    t_alloc |-> victim_ok && !way_pend[victim_way] && !way_pin[victim_way] &&
+                !lock_pin[victim_way])
   else $fatal(1, "%m: a_victim_eligible");
+
+  // A copy read that left its queue at issue always finds its pinned page
+  a_copy_no_retry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_valid_q && s2_req_q.kind == KindEng && !s2_req_q.block && !s2_req_q.replay |->
+      !(eng_res_valid && eng_res_retry))
+  else $fatal(1, "%m: a_copy_no_retry");
+
+  // ==========================================================================
+  // Tiered-mode requests
+  // ==========================================================================
+  // Issue reserves room for every free in flight
+  a_free_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_push |-> free_in_ready)
+  else $fatal(1, "%m: a_free_room");
+
+  a_free_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mdc_alloc_free_valid_o && !mdc_alloc_free_ready_i |=>
+      mdc_alloc_free_valid_o && $stable(mdc_alloc_free_o))
+  else $fatal(1, "%m: a_free_hold");
+
+  a_take_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mdc_alloc_frame_take_o |-> alloc_mdc_frame_valid_i[mdc_alloc_frame_part_o])
+  else $fatal(1, "%m: a_take_offered");
+
+  a_append_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mdc_tier_append_valid_o |-> tier_mdc_append_ok_i[mdc_tier_append_o.part])
+  else $fatal(1, "%m: a_append_room");
 
   a_mshr_unique :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !mshr_dup)

@@ -179,7 +179,7 @@ module svr_mdc_int
       end
       SrcPoison: begin
         int_req_o.kind              = KindPoison;
-        int_req_o.last              = poison_tries_q == TryCntW'(PoisonFetches - 1);
+        int_req_o.last              = poison_tries_q == TryCntW'(PoisonFetches);
         int_req_o.cop.lop.op        = LopPoison;
         int_req_o.cop.lop.mode      = poison_out.managed ? ModeCip : ModeBypass;
         int_req_o.cop.lop.desc_line = poison_out.line;
@@ -187,7 +187,7 @@ module svr_mdc_int
       SrcClear: begin
         int_req_o.kind              = KindClear;
         int_req_o.tiered            = clear_tiered_q;
-        int_req_o.last              = clear_tries_q == TryCntW'(PoisonFetches - 1);
+        int_req_o.last              = clear_tries_q == TryCntW'(PoisonFetches);
         int_req_o.cop.lop.op        = LopClear;
         int_req_o.cop.lop.mode      = clear_tiered_q ? ModeTiered : ModeCip;
         int_req_o.cop.lop.desc_line = clear_line_q;

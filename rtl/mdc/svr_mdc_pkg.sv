@@ -39,7 +39,7 @@ package svr_mdc_pkg;
   localparam int unsigned SumW = 10;  // sum of 64 classes, reserved classes included
   localparam int unsigned ChunkCntW = 4;
   localparam int unsigned SampleW = 15;  // sampling counter, 2^15 at most
-  localparam int unsigned PoisonFetches = 16;  // fetch attempts before a poison is dropped
+  localparam int unsigned PoisonFetches = 15;  // failed fetches before a poison or clear gives up
   localparam int unsigned TryCntW = 5;
 
   // ==========================================================================

@@ -1,0 +1,250 @@
+6 Descriptor Cache in Tiered Mode
+=================================
+
+In a tiered region the modify slot places every host line operation on the
+page's current layout, raises the frame, ring, promotion and repack
+requests of the page, and runs the operations of the two copy engines. Host
+and engine operations share the in-order pipeline of section 5, so a host
+write and a copy read or commit of its page take effect in hit-stage order.
+
+6.1 Ports
+---------
+
+The following table lists the ports added for tiered mode. Valid-only
+outputs are always accepted by their units.
+
+==============================  ====  ==============================  ===========================================
+Port                            Dir   Type                            Meaning
+==============================  ====  ==============================  ===========================================
+``eng_mdc_valid_i``             in    ``logic [NumEng-1:0]``          engine operation valid
+``eng_mdc_ready_o``             out   ``logic [NumEng-1:0]``          two-entry queue per engine has room
+``eng_mdc_op_i``                in    ``svr_eop_t [NumEng-1:0]``      engine operation
+``eng_mdc_stage_i``             in    ``svr_desc_t [NumEng-1:0]``     staged descriptor, stable from a commit's
+                                                                      handshake until its response
+``mdc_eng_rsp_valid_o``         out   ``logic``                       valid only, one per operation except
+                                                                      ``LopCopyRd``
+``mdc_eng_rsp_o``               out   ``svr_ersp_t``                  status, dirty lines, descriptor
+``csr_mdc_pool_i``              in    ``svr_pool_cfg_t``              ``sample`` and ``promote`` are used
+``alloc_mdc_frame_valid_i``     in    ``logic [NumPart-1:0]``         growth frame offered to partition *p*
+``alloc_mdc_frame_i``           in    ``logic [NumPart-1:0][26:0]``   the offered frame (first chunk pointer)
+``mdc_alloc_frame_take_o``      out   ``logic``                       the modify slot took the offer of
+                                                                      ``mdc_alloc_frame_part_o`` this cycle
+``mdc_alloc_frame_part_o``      out   ``logic [PartW-1:0]``           partition of the take
+``mdc_alloc_free_valid_o``      out   ``logic``                       free of a cleared page's storage or of a
+                                                                      frame found all zero by ``LopAge``
+``mdc_alloc_free_ready_i``      in    ``logic``
+``mdc_alloc_free_o``            out   ``svr_free_t``                  entries, mask and partition charged
+``mdc_tier_append_valid_o``     out   ``logic``                       valid only, append the page to its
+                                                                      owner's ring, in the cycle of the decision
+``mdc_tier_append_o``           out   ``svr_pgref_t``
+``tier_mdc_append_ok_i``        in    ``logic [NumPart-1:0]``         ring of *p* takes an append this cycle
+``mdc_tier_promote_valid_o``    out   ``logic``                       valid only, compressed page is hot
+``mdc_tier_promote_o``          out   ``svr_pgref_t``                 page and owner
+``mdc_tier_force_o``            out   ``logic [NumPart-1:0]``         pulse, a write of *p* got ``NackFrame``
+``tier_mdc_lapfail_i``          in    ``logic [NumPart-1:0]``         a lap of *p* freed nothing, no frame free
+``mdc_rpk_req_valid_o``         out   ``logic``                       valid only, repack request
+``mdc_rpk_req_o``               out   ``svr_pgref_t``                 page and owner
+``rpk_mdc_capfail_i``           in    ``logic [NumPart-1:0]``         last repack of *p* aborted for capacity
+``csr_mdc_clear_mode_i``        in    ``svr_mode_e``                  mode of the region of a page clear, with
+                                                                      ``csr_mdc_clear_valid_i``
+``mdc_csr_clear_fail_o``        out   ``logic``                       pulse with ``mdc_csr_clear_done_o``: the
+                                                                      clear was not applied
+==============================  ====  ==============================  ===========================================
+
+The frame take and the append are combinational from the modify slot,
+because the frame offer and the ring room they consume hold only for the
+cycle in which they are shown. The engine response, the promotion and
+repack requests and the force pulse leave one cycle after the decision.
+``mdc_hif_wake_o`` pulses one cycle after every commit and abort, as well as
+at every MSHR release.
+
+6.2 Placement
+-------------
+
+*L* is the class of the line in the descriptor and *c* the natural class of
+a written line. *n* is the number of non-null chunk pointers and *S* the sum
+of the 64 classes. Slot *k* is usable when 512·*n* − 64·(*k* + 1) ≥ 8·*S*.
+The following table gives the decision for each page and operation. A copy
+read is placed as a read and is not counted for hotness.
+
+=======================  ==================  =================================================================
+Page                     Operation           Decision
+=======================  ==================  =================================================================
+poisoned                 read, merge, write  ``PlaceNone``, SLVERR, ``ErrPoison``, no change
+uncompressed             read, merge, copy   ``PlaceFrame`` at class 8; ``PlaceNone`` at *L* = 0
+uncompressed             write               ``PlaceFrame`` at class 8 (``PlaceNone`` at *c* = 0), *L* := *c*
+compressed, *n* = 0      read, merge, copy   ``PlaceNone``, zero line
+compressed, *n* = 0      write, *c* = 0      ``PlaceNone``, no change
+compressed, *n* = 0      write, *c* ≠ 0      frame offered to the writer *p* and ring of *p* has room: the
+                                             frame is taken, the page becomes uncompressed with owner *p*,
+                                             ``chunk[0]`` = frame, every other class 0, ring bit set, append
+                                             raised, ``PlaceFrame``. Else ``tier_mdc_lapfail_i[p]``: SLVERR,
+                                             ``ErrSpace``. Else NACK ``NackFrame`` and ``mdc_tier_force_o[p]``,
+                                             or ``NackRing`` when only the ring refused
+compressed               read, merge, copy   own slot: ``PlaceSlot`` at class 8. Else ``PlacePacked`` at *L*,
+                                             ``PlaceNone`` at *L* = 0
+compressed               write, *c* ≤ *L*    ``PlacePacked`` at *L* (``PlaceNone`` at *L* = 0), own slot freed
+compressed               write, *c* > *L*    own slot, else the lowest free usable slot: ``PlaceSlot`` at
+                                             class 8. Else: page locked, NACK ``NackMove``; owner's
+                                             ``rpk_mdc_capfail_i``, SLVERR ``ErrSpace``; otherwise NACK
+                                             ``NackRepack`` and a repack request (page, owner)
+=======================  ==================  =================================================================
+
+A page locked by an engine is placed the same way, except that a write to a
+held page and a first write of a page with no storage are NACKed with
+``NackMove``, and a write that would need a repack is NACKed with
+``NackMove`` and raises no request. Every write placed on a locked page,
+including one that changes only the descriptor, sets the engine's dirty
+bit of its line.
+
+Hotness is counted for host reads, merges and writes of uncompressed pages
+and of compressed pages with storage that are not refused. A free-running
+15-bit counter in the hit stage steps once for every tiered host operation
+that reaches the descriptor, and the operation is counted when its low
+``sample`` bits are zero. A counted access increments the saturating 4-bit
+hotness in the same update. A counted access of a compressed, unlocked page
+whose new hotness is at least ``promote`` (``promote`` ≠ 0) raises a
+promotion request, so a page whose promotion failed asks again on a later
+counted access. Pages with no storage are not counted and stay all zero.
+
+6.3 Packed end
+--------------
+
+The class sum *S* and the chunk count *n* of every cached descriptor are
+kept beside it in a 14-bit layout word, so that the usable-slot rule needs
+no 64-input sum in the modify slot. The word is held in each update-buffer
+entry, in a 256 x 14 RAM beside each descriptor bank, in each write-back
+entry and in each MSHR. The following table gives where it is produced.
+
+=========================  ===========================================================
+Descriptor written by      Layout word
+=========================  ===========================================================
+fill                       summed in two registered stages after the data returns
+write-back entry install   copied from the entry
+host write                 *S* − *L* + *c*; a first write sets *S* = *c*, *n* = 1
+commit                     summed from ``eng_mdc_stage_i`` two cycles behind it
+page clear, ``LopAge``     0, or the kept chunk count of an uncompressed clear
+=========================  ===========================================================
+
+6.4 Engine operations
+---------------------
+
+Each engine has a two-entry queue. A copy read of the page pinned by the
+engine's own lock always hits, so it leaves the queue when issued and the
+queue passes one copy read per cycle. Every other operation stays at the
+head until the hit stage has passed it, and is issued again when it found
+no MSHR, wait-queue entry or way. A miss takes an MSHR, uncharged, and the
+operation waits in its queue like a host operation. Engine operations are
+never NACKed. Issue alternates between the host stream and the other
+sources (the two engines and the internal operations, in turn), so the host
+stream keeps one operation per cycle while no other source has work.
+
+Each engine has one lock slot with a pin (way and descriptor line), a lock
+bit, a hold bit, a 64-bit dirty vector, a failed-commit count and a
+poisoned-during-move bit. The pin is set when the lock passes the hit
+stage, so the way is never chosen as a victim, never invalidated by a walk
+and makes a page clear wait from that cycle on. The rest is set in the
+modify slot. The following table gives each operation's effect.
+
+=============  ====================================================================  =====================
+Operation      Effect in the modify slot                                             Response
+=============  ====================================================================  =====================
+``LopLock``    other engine holds the page, or the fill failed: pin released         ``EngBusy``
+               poison bit set: pin released                                          ``EngPoison``
+               else lock set, dirty vector and count cleared, hold := ``op.hold``    ``EngOk`` + descriptor
+``LopCopyRd``  placed as a read (mop with ``trk`` = {eng, slot}, ``prio``            none
+               ``PrioBg``), clears dirty bit ``op.line``
+``LopCommit``  no lock held by the engine on the page                                ``EngBusy``
+               poison bit or poisoned-during-move bit set                            ``EngPoison``
+               any dirty bit set: count increments, hold set at the second failure   ``EngDirty`` + vector
+               staged page uncompressed with ring bit clear and its owner's ring     ``EngBusy``
+               full
+               else the staged descriptor is written (ring bit set and an append     ``EngOk``
+               raised for an uncompressed page with ring bit clear), lock and pin
+               released, wake, commit mop sent to ``svr_ldec``
+``LopAbort``   lock and pin released if held, wake                                   ``EngOk``
+``LopAge``     not ``op.part``'s uncompressed page with ring bit: ring bit cleared   ``EngStale``
+               if set and the page is not ``op.part``'s uncompressed page
+               locked by either engine                                               ``EngKeep``
+               every class 0: frame freed (charged to ``op.part``), descriptor 0     ``EngFreed``
+               hotness 0 or ``op.force_age``                                         ``EngDemote``
+               else hotness decremented                                              ``EngKeep``
+=============  ====================================================================  =====================
+
+The response descriptor is the one the operation found in the modify slot.
+A sweep look-up whose fill failed is answered ``EngKeep`` so that the ring
+entry is kept. A host write error that poisons a locked page sets the
+poisoned-during-move bit as well as the descriptor's poison bit.
+
+6.5 Page clear and frees
+------------------------
+
+``csr_mdc_clear_mode_i`` gives the region mode with the clear request. In a
+compress-in-place region the clear writes the descriptor as zero, as in
+section 5.5. In a tiered region the descriptor is fetched first (the clear
+is retried until it hits, like a poison), and a clear of a page pinned by a
+lock is retried until the commit or abort. A compressed page frees every
+non-null chunk pointer, charged to the descriptor's ``part``, and becomes
+zero. An uncompressed page keeps frame, owner, tier and ring bit and
+zeroes classes, hotness, poison and slots. ``mdc_csr_clear_done_o`` pulses
+when the free has been accepted by ``svr_alloc``, or one cycle after the
+modify slot when nothing is freed.
+
+Frees wait in a four-entry queue. A clear or a sweep look-up is issued only
+while the queue and the operations between issue and the modify slot that
+may free leave room for one more, so the queue never overflows.
+
+6.6 Bounded retries
+-------------------
+
+The following table gives the outcome of each internal operation that
+cannot complete. Each ends within a bounded number of its own retries.
+
+=================================  ================================================================
+Case                               Outcome
+=================================  ================================================================
+poison, descriptor fetch fails     dropped after 15 failed fetches; ``ErrHostWr`` logged with the
+                                   descriptor address, each failed fetch logs ``ErrDescFill``, and
+                                   the next queued poison is handled
+poison, every way of the set       dropped at once, ``ErrHostWr`` logged
+pinned for a write-back error
+page clear, fetch fails            fails after 15 failed fetches: ``ErrCmd`` logged with the
+                                   descriptor address, ``mdc_csr_clear_done_o`` and
+                                   ``mdc_csr_clear_fail_o`` pulse together
+page clear, every way of the set   fails at once, as above
+pinned for a write-back error
+write-back errors                  offered to the hit stage round robin from the entry after the
+                                   last one offered, so an entry whose set is fully pinned does
+                                   not hold back the others
+=================================  ================================================================
+
+The error log of a host write error carries no partition or region,
+because ``svr_wrctx_t`` holds only the descriptor line. The owner could be
+read from a tiered descriptor, but the region cannot be recovered.
+
+6.7 Update rate
+---------------
+
+The update buffer has 16 entries. Issue holds an operation back only when
+the entries that are reusable now (clean and not held by an operation that
+skipped its bank read) do not cover every operation in S1 and S2, every
+write behind S2 that does not hold its own entry, and the operation being
+issued. A write that merges into its descriptor's entry therefore costs no
+new entry. The following table gives the rates measured by
+``mdc_update_rate`` with ``svr_ldec`` always ready.
+
+======================================  ======================  =========
+Write stream                            Operations per cycle    Asserted
+======================================  ======================  =========
+2,000 writes to one page                1.000                   ≥ 0.99
+2,000 writes over 8 pages               1.000                   ≥ 0.99
+2,000 writes over 256 random pages      RANDOM_RATE             ≥ 0.95
+2,000 writes over 32 pages of one bank  BANK_RATE               ≥ 0.69
+2,000 reads over 64 cached pages        1.000                   \-
+======================================  ======================  =========
+
+A write to a descriptor that is not in the buffer reads its bank and later
+drains to it. When every such write falls in one bank, the one-port bank
+must serve a read and a write per write, so the stream cannot pass 0.5 per
+cycle once the buffer has filled, and the 32-page figure holds only because
+half of the pages stay in the 16 entries.

@@ -1,0 +1,973 @@
+// ============================================================================
+// tb_mdc_tier.svh : tiered placement model and page-move tests
+// ============================================================================
+
+  // ==========================================================================
+  // Tiered placement model
+  // ==========================================================================
+  typedef struct {
+    svr_place_e        place;
+    logic [ClassW-1:0] cls;
+    logic [1:0]        slot;
+    svr_resp_e         resp;
+    svr_err_e          err;
+    bit                nack;
+    svr_nack_e         cause;
+    svr_desc_t         d;
+    bit                take;
+    bit                append;
+    bit                force_frame;
+    bit                repack;
+    bit                promote;
+    bit                dirty;
+  } t_exp_t;
+
+  svr_desc_t   tm[logic [MemLineW-1:0]];          // expected descriptors
+  bit          t_locked[logic [MemLineW-1:0]];
+  bit          t_hold[logic [MemLineW-1:0]];
+  logic [PageLines-1:0] t_dirty[NumEng];          // expected dirty vectors
+  int          t_lock_eng[logic [MemLineW-1:0]];
+
+  function automatic int t_chunks(input svr_desc_t d);
+    int n;
+    n = 0;
+    for (int k = 0; k < ChunksPerPg; k++) if (d.chunk[k] != 0) n++;
+    return n;
+  endfunction
+
+  function automatic int t_sum(input svr_desc_t d);
+    int s;
+    s = 0;
+    for (int i = 0; i < PageLines; i++) s += int'(d.cls[i]);
+    return s;
+  endfunction
+
+  // every access is sampled while TIER_SAMPLE is 0, which the tests use
+  function automatic t_exp_t t_model(input svr_cop_t c, input svr_desc_t d, input bit locked,
+                                     input bit hold);
+    t_exp_t e;
+    int     line;
+    int     old_cls;
+    int     new_cls;
+    int     n;
+    int     sum;
+    int     own;
+    int     free_k;
+    int     p;
+    bit     counted;
+    bit     sample;
+    line    = int'(c.lop.line);
+    old_cls = int'(d.cls[line]);
+    new_cls = int'(c.cmp.cls);
+    p       = int'(c.lop.part);
+    sample  = pool_cfg.sample == 0;
+    e       = '{place: PlaceNone, cls: '0, slot: '0, resp: RespOkay, err: ErrNone, nack: 0,
+                cause: NackMshr, d: d, take: 0, append: 0, force_frame: 0, repack: 0,
+                promote: 0, dirty: 0};
+    counted = 0;
+    if (d.poison) begin
+      e.resp = RespSlverr;
+      e.err  = ErrPoison;
+      return e;
+    end
+    n   = t_chunks(d);
+    sum = t_sum(d);
+    if (d.tier) begin
+      counted = 1;
+      if (c.lop.op != LopWrite) begin
+        e.place = old_cls == 0 ? PlaceNone : PlaceFrame;
+        e.cls   = old_cls == 0 ? 0 : ClassRaw;
+      end else if (locked && hold) begin
+        e.nack  = 1;
+        e.cause = NackMove;
+        counted = 0;
+      end else begin
+        e.place       = new_cls == 0 ? PlaceNone : PlaceFrame;
+        e.cls         = new_cls == 0 ? 0 : ClassRaw;
+        e.d.cls[line] = ClassW'(new_cls);
+        e.dirty       = locked;
+      end
+    end else if (n == 0) begin
+      if (c.lop.op != LopWrite || new_cls == 0) begin
+        e.place = PlaceNone;
+        e.dirty = c.lop.op == LopWrite && locked;
+      end else if (locked) begin
+        e.nack  = 1;
+        e.cause = NackMove;
+      end else if (frame_valid[p] && append_ok[p]) begin
+        e.d            = '0;
+        e.d.tier       = 1;
+        e.d.part       = PartW'(p);
+        e.d.ring       = 1;
+        e.d.hotness    = (sample && d.hotness != 15) ? d.hotness + 1 : d.hotness;
+        e.d.chunk[0]   = frame_ptr[p];
+        e.d.cls[line]  = ClassW'(new_cls);
+        e.place        = PlaceFrame;
+        e.cls          = ClassRaw;
+        e.take         = 1;
+        e.append       = 1;
+      end else if (lapfail[p]) begin
+        e.resp = RespSlverr;
+        e.err  = ErrSpace;
+      end else begin
+        e.nack        = 1;
+        e.cause       = frame_valid[p] ? NackRing : NackFrame;
+        e.force_frame = !frame_valid[p];
+      end
+    end else begin
+      counted = 1;
+      own     = -1;
+      free_k  = -1;
+      for (int k = NumSlots - 1; k >= 0; k--) begin
+        if (d.slot[k].valid && int'(d.slot[k].line) == line) own = k;
+        if (!d.slot[k].valid && 512 * n - 64 * (k + 1) >= 8 * sum) free_k = k;
+      end
+      if (c.lop.op != LopWrite) begin
+        if (own >= 0) begin
+          e.place = PlaceSlot;
+          e.cls   = ClassRaw;
+          e.slot  = 2'(own);
+        end else begin
+          e.place = old_cls == 0 ? PlaceNone : PlacePacked;
+          e.cls   = ClassW'(old_cls);
+        end
+      end else if (locked && hold) begin
+        e.nack  = 1;
+        e.cause = NackMove;
+        counted = 0;
+      end else if (new_cls <= old_cls) begin
+        e.place = old_cls == 0 ? PlaceNone : PlacePacked;
+        e.cls   = ClassW'(old_cls);
+        if (own >= 0) e.d.slot[own].valid = 0;
+        e.dirty = locked;
+      end else if (own >= 0) begin
+        e.place = PlaceSlot;
+        e.cls   = ClassRaw;
+        e.slot  = 2'(own);
+        e.dirty = locked;
+      end else if (free_k >= 0) begin
+        e.place               = PlaceSlot;
+        e.cls                 = ClassRaw;
+        e.slot                = 2'(free_k);
+        e.d.slot[free_k].valid = 1;
+        e.d.slot[free_k].line  = LineIdxW'(line);
+        e.dirty               = locked;
+      end else if (locked) begin
+        e.nack  = 1;
+        e.cause = NackMove;
+        counted = 0;
+      end else if (capfail[int'(d.part)]) begin
+        e.resp  = RespSlverr;
+        e.err   = ErrSpace;
+        counted = 0;
+      end else begin
+        e.nack   = 1;
+        e.cause  = NackRepack;
+        e.repack = 1;
+        counted  = 0;
+      end
+      e.promote = counted && sample && pool_cfg.promote != 0 && !locked &&
+                  (d.hotness == 15 ? 15 : d.hotness + 1) >= pool_cfg.promote;
+    end
+    if (counted && sample && e.d.hotness != 15) e.d.hotness = e.d.hotness + 1;
+    if (e.nack || e.resp != RespOkay) e.d = d;
+    return e;
+  endfunction
+
+  // ==========================================================================
+  // Directed runners
+  // ==========================================================================
+  function automatic logic [MemLineW-1:0] t_line(input int unsigned n);
+    return MemLineW'(32'h0100_0000 + n * 40);
+  endfunction
+
+  // place a descriptor in DRAM and in the model
+  task automatic t_preset(input logic [MemLineW-1:0] line, input svr_desc_t d);
+    mem[line] = d;
+    tm[line]  = d;
+  endtask
+
+  function automatic svr_cop_t t_op(input svr_lop_e op, input logic [MemLineW-1:0] line,
+                                    input int unsigned idx, input int unsigned cls,
+                                    input int unsigned part);
+    svr_cop_t c;
+    c = make_op(op, line, idx, ClassW'(cls), PartW'(part), ModeTiered);
+    c.lop.region = 4'd3;
+    c.lop.page   = PageIdxW'(line - t_line(0));
+    return c;
+  endfunction
+
+  task automatic t_expect_events(input t_exp_t e, input int unsigned takes0,
+                                 input int unsigned apps0, input int unsigned forces0,
+                                 input int unsigned rpks0, input int unsigned proms0,
+                                 input svr_cop_t c, input string what);
+    int p;
+    p = int'(c.lop.part);
+    if ((take_count.exists(p) ? take_count[p] : 0) != takes0 + e.take) fail({what, ": frame take"});
+    if (append_q.size() != apps0 + e.append) fail({what, ": append"});
+    if (e.append && (append_q[$].part != c.lop.part || append_q[$].page != c.lop.page ||
+                     append_q[$].region != c.lop.region)) fail({what, ": append page"});
+    if ((force_count.exists(p) ? force_count[p] : 0) != forces0 + e.force_frame) fail({what, ": force"});
+    if (rpk_q.size() != rpks0 + e.repack) fail({what, ": repack request"});
+    if (e.repack && (rpk_q[$].part != tm[c.lop.desc_line].part || rpk_q[$].page != c.lop.page))
+      fail({what, ": repack request page"});
+    if (promote_q.size() != proms0 + e.promote) fail({what, ": promotion request"});
+  endtask
+
+  // One host op to a tiered page, checked against the model
+  task automatic t_host(input svr_lop_e op, input logic [MemLineW-1:0] line,
+                        input int unsigned idx, input int unsigned cls,
+                        input int unsigned part = 0, input string what = "host op");
+    svr_cop_t    c;
+    t_exp_t      e;
+    int          t;
+    int unsigned takes0;
+    int unsigned apps0;
+    int unsigned forces0;
+    int unsigned rpks0;
+    int unsigned proms0;
+    int unsigned start;
+    bit          locked;
+    locked  = t_locked.exists(line);
+    c       = t_op(op, line, idx, cls, part);
+    e       = t_model(c, tm[line], locked, locked && t_hold[line]);
+    t       = int'(c.lop.trk);
+    takes0  = take_count.exists(int'(part)) ? take_count[int'(part)] : 0;
+    apps0   = append_q.size();
+    forces0 = force_count.exists(int'(part)) ? force_count[int'(part)] : 0;
+    rpks0   = rpk_q.size();
+    proms0  = promote_q.size();
+    send(c);
+    start = cycle;
+    while (!t_mop.exists(t) && !t_nack.exists(t)) begin
+      @(posedge clk);
+      if (cycle - start > 2000) fail({what, ": no answer"});
+    end
+    repeat (3) @(posedge clk);
+    if (e.nack) begin
+      if (!t_nack.exists(t)) fail($sformatf("%s: expected NACK cause %0d, got place %0d resp %0d",
+                                            what, e.cause, t_mop[t].place, t_mop[t].resp));
+      if (t_nack[t].cause != e.cause) fail($sformatf("%s: NACK cause %0d, expected %0d", what,
+                                                     t_nack[t].cause, e.cause));
+    end else begin
+      svr_mop_t m;
+      if (!t_mop.exists(t)) fail($sformatf("%s: unexpected NACK cause %0d", what, t_nack[t].cause));
+      m = t_mop[t];
+      if (m.place != e.place || m.resp != e.resp || m.err != e.err) begin
+        fail($sformatf("%s: place %0d resp %0d err %0d, expected %0d %0d %0d", what, m.place,
+                       m.resp, m.err, e.place, e.resp, e.err));
+      end
+      if (e.resp == RespOkay && m.cls != e.cls) fail($sformatf("%s: class %0d, expected %0d", what,
+                                                               m.cls, e.cls));
+      if (e.place == PlaceSlot && m.slot != e.slot) fail($sformatf("%s: slot %0d, expected %0d",
+                                                                   what, m.slot, e.slot));
+      if (e.resp == RespOkay && m.desc != e.d) fail({what, ": descriptor after the update"});
+    end
+    t_expect_events(e, takes0, apps0, forces0, rpks0, proms0, c, what);
+    if (e.dirty && t_lock_eng.exists(line)) t_dirty[t_lock_eng[line]][idx] = 1'b1;
+    tm[line] = e.d;
+    t_mop.delete(t);
+    t_nack.delete(t);
+  endtask
+
+  function automatic svr_eop_t t_eop(input svr_lop_e op, input int e,
+                                     input logic [MemLineW-1:0] line, input int unsigned part,
+                                     input int unsigned idx = 0);
+    svr_eop_t o;
+    o           = '0;
+    o.op        = op;
+    o.eng       = EngW'(e);
+    o.part      = PartW'(part);
+    o.region    = 4'd3;
+    o.page      = PageIdxW'(line - t_line(0));
+    o.line      = LineIdxW'(idx);
+    o.slot      = CopySlotW'(idx % CopySlots);
+    o.desc_line = line;
+    return o;
+  endfunction
+
+  // One engine operation, answered on mdc_eng_rsp
+  task automatic t_eng(input int e, input svr_eop_t o, output svr_ersp_t r);
+    int unsigned start;
+    eng_rsp_q.delete();
+    eng_drv_q[e].push_back(o);
+    start = cycle;
+    while (eng_rsp_q.size() == 0) begin
+      @(posedge clk);
+      if (cycle - start > 2000) fail($sformatf("engine %0d op %0d: no response", e, o.op));
+    end
+    r = eng_rsp_q.pop_front();
+    if (r.eng != EngW'(e) || r.op != o.op) fail("engine response fields");
+  endtask
+
+  task automatic t_expect_status(input svr_ersp_t r, input svr_eng_st_e st, input string what);
+    if (r.status != st) fail($sformatf("%s: status %0d, expected %0d", what, r.status, st));
+  endtask
+
+  task automatic t_lock(input int e, input logic [MemLineW-1:0] line, input int unsigned part,
+                        input bit hold = 0);
+    svr_eop_t  o;
+    svr_ersp_t r;
+    o      = t_eop(LopLock, e, line, part);
+    o.hold = hold;
+    t_eng(e, o, r);
+    t_expect_status(r, EngOk, "lock");
+    if (r.desc != tm[line]) fail("lock: descriptor returned");
+    t_locked[line]   = 1;
+    t_hold[line]     = hold;
+    t_lock_eng[line] = e;
+    t_dirty[e]       = '0;
+  endtask
+
+  task automatic t_unlock(input logic [MemLineW-1:0] line);
+    t_locked.delete(line);
+    t_hold.delete(line);
+    t_lock_eng.delete(line);
+  endtask
+
+  // A copy read: placed as a read of the current descriptor, and clears the
+  // line's dirty bit
+  task automatic t_copy(input int e, input logic [MemLineW-1:0] line, input int unsigned idx,
+                        input int unsigned part);
+    svr_eop_t    o;
+    svr_cop_t    c;
+    t_exp_t      x;
+    svr_mop_t    m;
+    int unsigned start;
+    o = t_eop(LopCopyRd, e, line, part, idx);
+    c = t_op(LopRead, line, idx, 0, part);
+    x = t_model(c, tm[line], 1, 0);
+    eng_mop_q.delete();
+    eng_drv_q[e].push_back(o);
+    start = cycle;
+    while (eng_mop_q.size() == 0) begin
+      @(posedge clk);
+      if (cycle - start > 2000) fail("copy read: no mop");
+    end
+    m = eng_mop_q.pop_front();
+    if (m.lop.op != LopCopyRd || m.lop.trk != TrkW'({EngW'(e), CopySlotW'(idx % CopySlots)}) ||
+        m.lop.part != PartW'(part) || m.lop.prio != PrioBg || m.lop.line != LineIdxW'(idx) ||
+        m.lop.desc_line != line) fail("copy read: operation fields");
+    if (m.place != x.place || m.resp != x.resp) fail($sformatf("copy read: place %0d resp %0d, expected %0d %0d",
+                                                               m.place, m.resp, x.place, x.resp));
+    if (x.resp == RespOkay && (m.cls != x.cls || (x.place == PlaceSlot && m.slot != x.slot)))
+      fail("copy read: class or slot");
+    // copy reads are not host accesses: the descriptor keeps its hotness
+    if (x.resp == RespOkay && m.desc != tm[line]) fail("copy read: descriptor changed");
+    t_dirty[e][idx] = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Descriptors for the tests
+  // ==========================================================================
+  function automatic svr_desc_t t_uncomp(input int unsigned part, input int unsigned frame);
+    svr_desc_t d;
+    d          = '0;
+    d.tier     = 1;
+    d.ring     = 1;
+    d.part     = PartW'(part);
+    d.chunk[0] = ChunkPtrW'(frame * 8);
+    for (int i = 0; i < PageLines; i++) d.cls[i] = ClassW'(i % 9);
+    d.hotness = 4'd3;
+    return d;
+  endfunction
+
+  // compressed page of n chunks whose classes sum to sum (multiple of 8,
+  // at most 512)
+  function automatic svr_desc_t t_comp(input int unsigned part, input int unsigned n,
+                                       input int unsigned sum);
+    svr_desc_t d;
+    int        left;
+    d      = '0;
+    d.part = PartW'(part);
+    for (int k = 0; k < int'(n); k++) d.chunk[k] = ChunkPtrW'(1000 + 2 * k + part * 64);
+    left = int'(sum);
+    for (int i = 0; i < PageLines; i++) begin
+      int c;
+      c = left >= 8 ? (i % 3 == 0 ? 8 : (left >= 4 ? 4 : left)) : left;
+      if (c > left) c = left;
+      d.cls[i] = ClassW'(c);
+      left -= c;
+    end
+    d.hotness = 4'd1;
+    return d;
+  endfunction
+
+  task automatic t_setup();
+    msch_ready_pct = 100;
+    ldec_ready_pct = 100;
+    gap_pct        = 0;
+    lat_min        = 20;
+    lat_max        = 20;
+    pool_cfg       = '0;
+    for (int p = 0; p < NumPart; p++) frame_ptr[p] = ChunkPtrW'(8 * (4000 + p));
+  endtask
+
+  // ==========================================================================
+  // Every row of the placement table
+  // ==========================================================================
+  task automatic test_tier_place();
+    logic [MemLineW-1:0] pz;
+    logic [MemLineW-1:0] pu;
+    logic [MemLineW-1:0] pn;
+    logic [MemLineW-1:0] pc;
+    logic [MemLineW-1:0] pf;
+    svr_desc_t           d;
+    int                  sum;
+    t_setup();
+    pz = t_line(1);
+    pu = t_line(2);
+    pn = t_line(3);
+    pc = t_line(4);
+    pf = t_line(5);
+
+    // poisoned page: every host op answered SLVERR, no change
+    d        = t_uncomp(2, 10);
+    d.poison = 1;
+    t_preset(pz, d);
+    t_host(LopRead, pz, 1, 0, 2, "poisoned read");
+    t_host(LopWrite, pz, 1, 5, 2, "poisoned write");
+    t_host(LopMerge, pz, 2, 0, 2, "poisoned merge");
+
+    // uncompressed: reads of class 0 and of stored lines, writes of zero
+    // and non-zero lines
+    t_preset(pu, t_uncomp(2, 11));
+    t_host(LopRead, pu, 0, 0, 2, "uncompressed read, class 0");
+    t_host(LopRead, pu, 5, 0, 2, "uncompressed read");
+    t_host(LopMerge, pu, 8, 0, 2, "uncompressed merge");
+    t_host(LopWrite, pu, 5, 0, 2, "uncompressed write of a zero line");
+    t_host(LopRead, pu, 5, 0, 2, "uncompressed read after a zero write");
+    t_host(LopWrite, pu, 0, 8, 2, "uncompressed write");
+    t_host(LopWrite, pu, 9, 3, 2, "uncompressed write of a small line");
+
+    // compressed with no storage: reads and zero writes change nothing,
+    // the first non-zero write takes the offered frame
+    t_preset(pn, '0);
+    t_host(LopRead, pn, 4, 0, 6, "fresh page read");
+    t_host(LopWrite, pn, 4, 0, 6, "fresh page zero write");
+    frame_valid[6] = 1'b1;
+    t_host(LopWrite, pn, 7, 6, 6, "fresh page first write");
+    if (tm[pn].chunk[0] != frame_ptr[6] || !tm[pn].tier || !tm[pn].ring || tm[pn].part != 6)
+      fail("first write: page not made uncompressed with the frame");
+    t_host(LopRead, pn, 7, 0, 6, "read after the first write");
+    t_host(LopRead, pn, 8, 0, 6, "read of another line after the first write");
+    frame_valid[6] = 1'b0;
+
+    // compressed with storage: 3 chunks, packed end at 1,408 bytes, so
+    // slots 0 to 3 (1,472 to 1,280) are usable only down to 1,408
+    sum = 176;
+    d   = t_comp(5, 3, sum);
+    t_preset(pc, d);
+    if (t_sum(d) != sum) fail("setup: class sum");
+    t_host(LopRead, pc, 0, 0, 5, "compressed read");
+    t_host(LopRead, pc, 63, 0, 5, "compressed read, class 0");
+    t_host(LopWrite, pc, 0, 2, 5, "compressed write that fits its class");
+    t_host(LopWrite, pc, 63, 0, 5, "compressed zero write at class 0");
+    t_host(LopWrite, pc, 1, 8, 5, "compressed write into a free slot");
+    if (!tm[pc].slot[0].valid) fail("slot 0 not taken");
+    t_host(LopRead, pc, 1, 0, 5, "compressed read from a slot");
+    t_host(LopWrite, pc, 1, 8, 5, "compressed write to the line's own slot");
+    t_host(LopWrite, pc, 2, 8, 5, "compressed write into the second slot");
+    if (!tm[pc].slot[1].valid) fail("slot 1 not taken");
+    // slot 2 lies below the packed end
+    t_host(LopWrite, pc, 4, 8, 5, "compressed write with no usable slot");
+    capfail[5] = 1'b1;
+    t_host(LopWrite, pc, 4, 8, 5, "compressed write after a capacity abort");
+    capfail[5] = 1'b0;
+    t_host(LopWrite, pc, 1, 1, 5, "compressed write that fits again frees the slot");
+    if (tm[pc].slot[0].valid) fail("slot 0 not freed");
+    t_host(LopWrite, pc, 4, 8, 5, "compressed write into the freed slot");
+
+    // frame shortage, ring refusal and a failed lap
+    t_preset(pf, '0);
+    t_host(LopWrite, pf, 0, 8, 9, "write with no frame");
+    frame_valid[9] = 1'b1;
+    append_ok[9]   = 1'b0;
+    t_host(LopWrite, pf, 0, 8, 9, "write with the ring full");
+    append_ok[9]   = 1'b1;
+    frame_valid[9] = 1'b0;
+    lapfail[9]     = 1'b1;
+    t_host(LopWrite, pf, 0, 8, 9, "write after a failed lap");
+    lapfail[9]     = 1'b0;
+    frame_valid[9] = 1'b1;
+    t_host(LopWrite, pf, 0, 8, 9, "write once a frame is offered");
+    frame_valid[9] = 1'b0;
+    if (force_count[9] != 1) fail("force not pulsed once");
+
+    // a page clear of each kind: the compressed one frees its chunks after
+    // svr_alloc takes them, the uncompressed one keeps its frame
+    t_clear_check(pc, 1);
+    t_clear_check(pu, 0);
+    t_host(LopRead, pu, 0, 0, 2, "read after the clear");
+    flush();
+    foreach (tm[line]) if (mem_get(line) != tm[line]) fail($sformatf("DRAM descriptor %h", line));
+    $display("tier_place: %0d outputs, %0d NACKs", outputs, nacks);
+  endtask
+
+  // Page clear of a tiered page; the free is held off for a while to check
+  // that done waits for it
+  task automatic t_clear_check(input logic [MemLineW-1:0] line, input bit frees);
+    svr_desc_t   d;
+    svr_desc_t   want;
+    svr_free_t   f;
+    int unsigned done0;
+    d          = tm[line];
+    done0      = clear_done_count;
+    free_ready <= 1'b0;
+    free_q.delete();
+    clear_mode = ModeTiered;
+    fork
+      clear_page(line);
+    join_none
+    repeat (60) @(posedge clk);
+    if (frees && clear_done_count != done0) fail("clear done before its free was taken");
+    if (frees && !free_valid) fail("clear: no free offered");
+    free_ready <= 1'b1;
+    while (clear_busy) @(posedge clk);
+    clear_mode = ModeCip;
+    if (frees) begin
+      if (free_q.size() != 1) fail("clear: free count");
+      f = free_q.pop_front();
+      if (f.part != d.part) fail("clear: free charged to the wrong partition");
+      for (int k = 0; k < ChunksPerPg; k++) begin
+        if (f.mask[k] != (d.chunk[k] != 0) || (f.mask[k] && f.ptr[k] != d.chunk[k]))
+          fail("clear: freed chunks");
+      end
+      want = '0;
+    end else begin
+      if (free_q.size() != 0) fail("clear of an uncompressed page freed storage");
+      want       = '0;
+      want.tier  = 1;
+      want.ring  = d.ring;
+      want.part  = d.part;
+      want.chunk = d.chunk;
+    end
+    // clear_page zeroed the CIP model entry, the tiered one is checked here
+    model.delete(line);
+    tm[line] = want;
+  endtask
+
+  // ==========================================================================
+  // Engine operations: lock, copy reads, dirty bits, failed commits, hold,
+  // commit and abort
+  // ==========================================================================
+  task automatic test_tier_engine();
+    logic [MemLineW-1:0] pa;
+    logic [MemLineW-1:0] pb;
+    logic [MemLineW-1:0] pp;
+    svr_ersp_t           r;
+    svr_desc_t           stage;
+    int unsigned         wakes0;
+    int unsigned         apps0;
+    t_setup();
+    pa = t_line(10);
+    pb = t_line(11);
+    pp = t_line(12);
+    // 2 chunks filled to the end, so no slot is usable
+    t_preset(pa, t_comp(4, 2, 128));
+    t_preset(pb, t_uncomp(4, 20));
+    tm[pb].ring = 0;
+    mem[pb]     = tm[pb];
+    t_preset(pp, t_uncomp(4, 21));
+    tm[pp].poison = 1;
+    mem[pp]       = tm[pp];
+
+    // lock of a poisoned page, and of a page the other engine holds
+    t_eng(0, t_eop(LopLock, 0, pp, 4), r);
+    t_expect_status(r, EngPoison, "lock of a poisoned page");
+    t_lock(1, pa, 4);
+    t_eng(0, t_eop(LopLock, 0, pa, 4), r);
+    t_expect_status(r, EngBusy, "lock of a page held by the other engine");
+    t_eng(1, t_eop(LopAbort, 1, pa, 4), r);
+    t_expect_status(r, EngOk, "abort");
+    t_unlock(pa);
+
+    // engine 0 moves page a: copy every line, a host write dirties line 3
+    t_lock(0, pa, 4);
+    for (int i = 0; i < 8; i++) t_copy(0, pa, i, 4);
+    t_host(LopRead, pa, 3, 0, 4, "read of a locked page");
+    t_host(LopWrite, pa, 3, 1, 4, "write placed in the old layout");
+    t_host(LopWrite, pa, 5, 0, 4, "zero write that changes only the descriptor");
+    if (t_dirty[0] != 64'h28) fail("setup: dirty lines");
+    // no slot can take line 10 in the old layout: refused without a repack
+    t_host(LopWrite, pa, 10, 8, 4, "unplaceable write to a locked page");
+    if (rpk_q.size() != 0) fail("a locked page raised a repack request");
+
+    // first failed commit returns the dirty lines
+    stage = t_uncomp(4, 30);
+    stage.ring = 0;
+    eng_stage[0] = stage;
+    t_eng(0, t_eop(LopCommit, 0, pa, 4), r);
+    t_expect_status(r, EngDirty, "first commit");
+    if (r.dirty != t_dirty[0]) fail("first commit: dirty vector");
+    t_copy(0, pa, 3, 4);
+    t_host(LopWrite, pa, 6, 2, 4, "write between the commits");
+    // second failed commit holds the page: writes are refused, reads pass
+    t_eng(0, t_eop(LopCommit, 0, pa, 4), r);
+    t_expect_status(r, EngDirty, "second commit");
+    if (r.dirty != t_dirty[0]) fail("second commit: dirty vector");
+    t_hold[pa] = 1;
+    t_host(LopWrite, pa, 7, 1, 4, "write to a held page");
+    t_host(LopRead, pa, 7, 0, 4, "read of a held page");
+    t_copy(0, pa, 5, 4);
+    t_copy(0, pa, 6, 4);
+
+    // the ring cannot take the append: the commit is refused and retried
+    append_ok[4] = 1'b0;
+    t_eng(0, t_eop(LopCommit, 0, pa, 4), r);
+    t_expect_status(r, EngBusy, "commit with the ring full");
+    append_ok[4] = 1'b1;
+    wakes0 = wakes;
+    apps0  = append_q.size();
+    eng_mop_q.delete();
+    t_eng(0, t_eop(LopCommit, 0, pa, 4), r);
+    t_expect_status(r, EngOk, "commit");
+    repeat (10) @(posedge clk);
+    if (wakes == wakes0) fail("commit did not wake parked trackers");
+    if (append_q.size() != apps0 + 1 || append_q[$].page != PageIdxW'(pa - t_line(0)) ||
+        append_q[$].part != 4) fail("commit of an uncompressed page did not append it");
+    if (eng_mop_q.size() != 1 || eng_mop_q[0].lop.op != LopCommit ||
+        eng_mop_q[0].lop.trk != '0 || eng_mop_q[0].place != PlaceNone) fail("commit marker mop");
+    t_unlock(pa);
+    stage.ring = 1;
+    tm[pa] = stage;
+    if (eng_mop_q[0].desc != stage) fail("commit marker descriptor");
+    t_host(LopWrite, pa, 7, 1, 4, "write after the commit");
+
+    // abort keeps the old descriptor and wakes
+    t_lock(1, pb, 4);
+    t_host(LopWrite, pb, 2, 7, 4, "write during a move");
+    wakes0 = wakes;
+    t_eng(1, t_eop(LopAbort, 1, pb, 4), r);
+    t_expect_status(r, EngOk, "abort");
+    repeat (10) @(posedge clk);
+    if (wakes == wakes0) fail("abort did not wake");
+    t_unlock(pb);
+    t_host(LopRead, pb, 2, 0, 4, "read after the abort");
+
+    // a lock that starts held refuses writes from the start
+    t_lock(1, pb, 4, 1);
+    t_host(LopWrite, pb, 2, 3, 4, "write to a page locked with hold");
+    t_eng(1, t_eop(LopAbort, 1, pb, 4), r);
+    t_unlock(pb);
+
+    // a commit without a lock is refused
+    t_eng(1, t_eop(LopCommit, 1, pb, 4), r);
+    t_expect_status(r, EngBusy, "commit without a lock");
+    flush();
+    foreach (tm[line]) if (mem_get(line) != tm[line]) fail($sformatf("DRAM descriptor %h", line));
+  endtask
+
+  // ==========================================================================
+  // A host write error during a move poisons the page and fails the commit
+  // ==========================================================================
+  task automatic test_tier_commit_poison();
+    logic [MemLineW-1:0] pa;
+    svr_ersp_t           r;
+    t_setup();
+    pa = t_line(20);
+    t_preset(pa, t_uncomp(7, 40));
+    t_lock(0, pa, 7);
+    for (int i = 0; i < 6; i++) t_copy(0, pa, i, 7);
+    t_host(LopWrite, pa, 5, 8, 7, "write during the move");
+    t_copy(0, pa, 5, 7);
+    // the write is answered SLVERR downstream
+    host_write_error(pa, 1'b1);
+    repeat (40) @(posedge clk);
+    tm[pa].poison = 1;
+    eng_stage[0] = t_comp(7, 2, 64);
+    t_eng(0, t_eop(LopCommit, 0, pa, 7), r);
+    t_expect_status(r, EngPoison, "commit of a page poisoned during the move");
+    t_eng(0, t_eop(LopAbort, 0, pa, 7), r);
+    t_unlock(pa);
+    t_host(LopRead, pa, 5, 0, 7, "read of the poisoned page");
+    flush();
+    if (mem_get(pa) != tm[pa]) fail("poisoned page not kept in its old layout");
+  endtask
+
+  // ==========================================================================
+  // A page clear of a locked page waits for the abort
+  // ==========================================================================
+  task automatic test_tier_clear_locked();
+    logic [MemLineW-1:0] pa;
+    svr_ersp_t           r;
+    int unsigned         done0;
+    t_setup();
+    pa = t_line(30);
+    t_preset(pa, t_comp(3, 4, 200));
+    t_lock(1, pa, 3);
+    done0 = clear_done_count;
+    clear_mode = ModeTiered;
+    fork
+      clear_page(pa);
+    join_none
+    repeat (300) @(posedge clk);
+    if (clear_done_count != done0 || free_q.size() != 0) fail("clear of a locked page did not wait");
+    t_host(LopRead, pa, 0, 0, 3, "read while the clear waits");
+    t_eng(1, t_eop(LopAbort, 1, pa, 3), r);
+    t_unlock(pa);
+    while (clear_busy) @(posedge clk);
+    clear_mode = ModeCip;
+    if (free_q.size() != 1 || free_q[0].mask != 8'h0f || free_q[0].part != 3) fail("clear free");
+    model.delete(pa);
+    tm[pa] = '0;
+    t_host(LopRead, pa, 0, 0, 3, "read after the clear");
+  endtask
+
+  // ==========================================================================
+  // Sweep look-ups
+  // ==========================================================================
+  task automatic test_tier_age();
+    logic [MemLineW-1:0] pg[8];
+    svr_ersp_t           r;
+    svr_eop_t            o;
+    svr_desc_t           d;
+    t_setup();
+    for (int i = 0; i < 8; i++) pg[i] = t_line(40 + i);
+    // 0: another partition's uncompressed page with the ring bit: stale, kept
+    t_preset(pg[0], t_uncomp(2, 50));
+    // 1: compressed page with the ring bit: stale, ring bit cleared
+    d = t_comp(1, 2, 40);
+    d.ring = 1;
+    t_preset(pg[1], d);
+    // 2: own uncompressed page with the ring bit clear: stale, unchanged
+    d = t_uncomp(1, 52);
+    d.ring = 0;
+    t_preset(pg[2], d);
+    // 3: locked: keep
+    t_preset(pg[3], t_uncomp(1, 53));
+    // 4: every class 0: frame freed
+    d = t_uncomp(1, 54);
+    d.cls = '0;
+    t_preset(pg[4], d);
+    // 5: hotness 0: demote
+    d = t_uncomp(1, 55);
+    d.hotness = 0;
+    t_preset(pg[5], d);
+    // 6: hot page: keep with hotness aged
+    t_preset(pg[6], t_uncomp(1, 56));
+    // 7: hot page, forced: demote
+    t_preset(pg[7], t_uncomp(1, 57));
+
+    t_eng(0, t_eop(LopAge, 0, pg[0], 1), r);
+    t_expect_status(r, EngStale, "age of another partition's page");
+    if (r.desc != tm[pg[0]]) fail("age: descriptor returned");
+    tm[pg[0]].ring = 0;
+    t_eng(0, t_eop(LopAge, 0, pg[1], 1), r);
+    t_expect_status(r, EngStale, "age of a compressed page");
+    tm[pg[1]].ring = 0;
+    t_eng(0, t_eop(LopAge, 0, pg[2], 1), r);
+    t_expect_status(r, EngStale, "age of a page not in the ring");
+    t_lock(1, pg[3], 1);
+    t_eng(0, t_eop(LopAge, 0, pg[3], 1), r);
+    t_expect_status(r, EngKeep, "age of a locked page");
+    t_eng(1, t_eop(LopAbort, 1, pg[3], 1), r);
+    t_unlock(pg[3]);
+    free_q.delete();
+    t_eng(0, t_eop(LopAge, 0, pg[4], 1), r);
+    t_expect_status(r, EngFreed, "age of an all-zero page");
+    repeat (5) @(posedge clk);
+    if (free_q.size() != 1 || free_q[0].mask != 8'h01 || free_q[0].ptr[0] != tm[pg[4]].chunk[0] ||
+        free_q[0].part != 1 || free_q[0].chunk) fail("age: frame free");
+    tm[pg[4]] = '0;
+    t_eng(0, t_eop(LopAge, 0, pg[5], 1), r);
+    t_expect_status(r, EngDemote, "age of a cold page");
+    t_eng(0, t_eop(LopAge, 0, pg[6], 1), r);
+    t_expect_status(r, EngKeep, "age of a hot page");
+    tm[pg[6]].hotness = tm[pg[6]].hotness - 1;
+    o = t_eop(LopAge, 0, pg[7], 1);
+    o.force_age = 1;
+    t_eng(0, o, r);
+    t_expect_status(r, EngDemote, "forced age of a hot page");
+    // the results show in later reads and in DRAM
+    for (int i = 0; i < 8; i++) t_host(LopRead, pg[i], 9, 0, 1, "read after age");
+    flush();
+    foreach (tm[line]) if (mem_get(line) != tm[line]) fail($sformatf("DRAM descriptor %h", line));
+  endtask
+
+  // ==========================================================================
+  // Hotness sampling and promotion requests
+  // ==========================================================================
+  task automatic test_tier_hot();
+    logic [MemLineW-1:0] pa;
+    int unsigned         hot0;
+    t_setup();
+    pa = t_line(60);
+    pool_cfg.promote = 4'd4;
+    t_preset(pa, t_comp(8, 2, 80));
+    for (int i = 0; i < 5; i++) t_host(LopRead, pa, i, 0, 8, "hot read");
+    if (promote_q.size() != 3 || promote_q[0].part != 8) fail("promotion requests");
+    // one access in 2^3 counts
+    pool_cfg.sample = 4'd3;
+    hot0 = tm[pa].hotness;
+    for (int i = 0; i < 64; i++) send_op(LopRead, pa, i, '0, 8, ModeTiered);
+    while (ops.size() > 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    flush();
+    if (mem_get(pa).hotness != 4'(hot0 + 8)) fail($sformatf("sampled hotness %0d, expected %0d",
+                                                              mem_get(pa).hotness, hot0 + 8));
+  endtask
+
+  // ==========================================================================
+  // Counterexample 6.2 of the pipeline model
+  // ==========================================================================
+  // Two incompressible writes to two lines of a compressed page with one
+  // usable slot, back to back, while svr_ldec stalls: the first takes the
+  // slot, the second must see it taken.
+  task automatic test_tier_pipe_stall();
+    logic [MemLineW-1:0] pa;
+    svr_cop_t            c0;
+    svr_cop_t            c1;
+    t_exp_t              e0;
+    t_exp_t              e1;
+    t_setup();
+    pa = t_line(70);
+    // 2 chunks, packed end 896 bytes: slot 0 (960) usable, slot 1 (896)
+    // usable, slot 2 not; slot 1 is taken already
+    t_preset(pa, t_comp(2, 2, 112));
+    tm[pa].slot[1] = '{valid: 1'b1, line: 6'd40};
+    mem[pa] = tm[pa];
+    t_host(LopRead, pa, 0, 0, 2, "warm");
+    for (int rep = 0; rep < 2; rep++) begin
+      c0 = t_op(LopWrite, pa, 1 + rep * 3, 8, 2);
+      e0 = t_model(c0, tm[pa], 0, 0);
+      tm[pa] = e0.d;
+      c1 = t_op(LopWrite, pa, 2 + rep * 3, 8, 2);
+      e1 = t_model(c1, tm[pa], 0, 0);
+      tm[pa] = e1.d;
+      if (e0.place != PlaceSlot || !e1.nack || e1.cause != NackRepack) fail("setup: model");
+      ldec_hold = 1'b1;
+      send(c0);
+      send(c1);
+      repeat (12) @(posedge clk);
+      ldec_hold = 1'b0;
+      while (!t_mop.exists(int'(c0.lop.trk)) || !t_nack.exists(int'(c1.lop.trk))) begin
+        @(posedge clk);
+        if (ops.size() == 0 && !t_nack.exists(int'(c1.lop.trk))) fail("second write was not refused");
+      end
+      if (t_mop[int'(c0.lop.trk)].place != PlaceSlot || t_mop[int'(c0.lop.trk)].slot != e0.slot ||
+          t_mop[int'(c0.lop.trk)].desc != e0.d) fail("first write did not take the slot");
+      if (t_nack[int'(c1.lop.trk)].cause != NackRepack) fail("second write: NACK cause");
+      repeat (3) @(posedge clk);
+      if (rpk_q.size() != rep + 1) fail("no repack request");
+      // free the slot again for the next round
+      t_host(LopWrite, pa, 1 + rep * 3, 0, 2, "slot freed");
+    end
+    flush();
+    if (mem_get(pa) != tm[pa]) fail("DRAM descriptor");
+  endtask
+
+  // ==========================================================================
+  // Bounded retries of internal operations
+  // ==========================================================================
+  // A poison whose descriptor fetch fails every time is dropped after 15
+  // fetches, logged, and no longer holds back the poison behind it.
+  localparam int unsigned PoisonFetchesTb = 15;
+
+  task automatic test_poison_fetch_fail();
+    logic [MemLineW-1:0] bad;
+    logic [MemLineW-1:0] good;
+    int unsigned         start;
+    lat_min        = 30;
+    lat_max        = 30;
+    msch_ready_pct = 100;
+    bad  = line_of(9, 4);
+    good = line_of(10, 4);
+    fill_err_line[bad] = 1'b1;
+    host_write_error(bad, 1'b1);
+    host_write_error(good, 1'b1);
+    start = cycle;
+    while (!(err_count.exists(ErrHostWr) && err_count[ErrHostWr] == 2)) begin
+      @(posedge clk);
+      if (cycle - start > 20000) fail("the poison behind a failing fetch was never applied");
+    end
+    $display("poison_fetch_fail: both handled after %0d cycles, %0d fetches of the bad line",
+             cycle - start, fill_count[bad]);
+    if (fill_count[bad] != PoisonFetchesTb) fail($sformatf("%0d fetches of the failing line",
+                                                              fill_count[bad]));
+    repeat (200) @(posedge clk);
+    if (fill_count[bad] != PoisonFetchesTb) fail("the dropped poison kept fetching");
+    send_op(LopRead, good, 0, '0);
+    poison_due[good] = 1'b1;
+    quiesce();
+    if (!model[good].poison) fail("second page not poisoned");
+    fill_err_line.delete(bad);
+  endtask
+
+  // A page clear of a descriptor whose set is fully pinned by write-back
+  // errors ends with a command error instead of being retried for ever.
+  task automatic test_clear_pinned();
+    int unsigned start;
+    int unsigned cmd0;
+    lat_min        = 20;
+    lat_max        = 40;
+    msch_ready_pct = 100;
+    allow_nack     = 1'b1;
+    for (int t = 0; t < 8; t++) wb_err_line[line_of(9, t)] = 1;
+    for (int t = 0; t < 9; t++) begin
+      send_op(LopWrite, line_of(9, t), t, 4'(t));
+      drain();
+    end
+    repeat (300) @(posedge clk);
+    if (err_count[ErrDescWb] != 8) fail("setup: set not fully pinned");
+    cmd0  = err_count.exists(ErrCmd) ? err_count[ErrCmd] : 0;
+    start = cycle;
+    fork
+      clear_page(line_of(9, 12));
+    join_none
+    while (clear_busy || cycle == start) begin
+      @(posedge clk);
+      if (cycle - start > 5000) fail("page clear of a fully pinned set never ended");
+    end
+    if (clear_fail_count != 1) fail("clear failure not reported");
+    if (!err_count.exists(ErrCmd) || err_count[ErrCmd] != cmd0 + 1) fail("clear failure not logged");
+    // a clear of a pinned page still works and frees a way
+    wb_err_line.delete(line_of(9, 0));
+    clear_page(line_of(9, 0));
+    if (clear_fail_count != 1) fail("clear of a cached page failed");
+    model.delete(line_of(9, 12));
+    for (int t = 0; t < 9; t++) wb_err_line.delete(line_of(9, t));
+    drain();
+  endtask
+
+  // Two write-back errors: the lower entry's set is fully pinned and keeps
+  // being retried, and the higher entry must still be handled.
+  task automatic test_wb_err_turns();
+    logic [MemLineW-1:0] x;
+    int unsigned         start;
+    lat_min        = 20;
+    lat_max        = 40;
+    msch_ready_pct = 100;
+    allow_nack     = 1'b1;
+    // nine failing lines for eight ways: the ninth stays in its entry
+    for (int t = 0; t < 9; t++) wb_err_line[line_of(9, t)] = 1;
+    for (int t = 0; t < 9; t++) begin
+      send_op(LopWrite, line_of(9, t), t, 4'(t));
+      drain();
+    end
+    repeat (300) @(posedge clk);
+    if (err_count[ErrDescWb] != 9) fail("setup: nine write-back errors");
+    if (!u_dut.u_wb.err_q[0]) fail("setup: the stuck entry is not the lowest");
+    // a dirty line of another set fails its write-back into a higher entry
+    x = line_of(20, 0);
+    wb_err_line[x] = 1;
+    send_op(LopWrite, x, 1, 4'd5);
+    quiesce();
+    fork
+      flush(1'b0, x, x);
+    join_none
+    start = cycle;
+    while (err_count[ErrDescWb] != 10) begin
+      @(posedge clk);
+      if (cycle - start > 3000) fail("the second write-back error was never handled");
+    end
+    repeat (200) @(posedge clk);
+    if (u_dut.u_wb.err_q != 8'h01) fail("the second write-back error was not taken");
+    while (flush_busy) @(posedge clk);
+    send_op(LopRead, x, 1, '0);
+    quiesce();
+    if (fill_count[x] != 1) fail("descriptor refetched after its write-back error");
+    for (int t = 0; t < 9; t++) wb_err_line.delete(line_of(9, t));
+    clear_page(line_of(9, 0));
+    repeat (300) @(posedge clk);
+  endtask

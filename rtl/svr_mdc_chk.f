@@ -1,0 +1,6 @@
+rtl/mdc/svr_mdc_chk.sv
+rtl/mdc/svr_mdc_data_chk.sv
+rtl/mdc/svr_mdc_mshr_chk.sv
+rtl/mdc/svr_mdc_wb_chk.sv
+rtl/mdc/svr_mdc_int_chk.sv
+rtl/mdc/svr_mdc_lock_chk.sv
