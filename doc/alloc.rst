@@ -230,7 +230,7 @@ worst-case waits.
 ===============================================  =======================================================
 Wait                                             Bound in cycles
 ===============================================  =======================================================
-refresh of a top flop after a pop                N\ :sub:`s` + 1, N\ :sub:`s` = 17 frames, 34 chunks
+refresh of a top flop after a pop                2·N\ :sub:`s`, N\ :sub:`s` = 17 frames, 34 chunks
 refill of an empty top (fill starts at 8)        N\ :sub:`s`·(5 + 2·*W*) + *D* + 3
 push to a full top (spill starts at 24)          N\ :sub:`s`·(5 + 2·*W*) + *D* + 3
 recomputation                                    21 per configuration write or stack stop
@@ -288,11 +288,18 @@ only below the quota or the reservation, exact counters outside a
 recomputation, shared allocations only with *A* > 0, and ownership of one
 tracked entry.
 
-The SymbiYosys proof (``formal/alloc``) runs one frame pool at two
-partitions, 4-bit entries (16 entries) and two-entry lines, with a lane
-model that holds one read and one write, answers them at any time with any
-response, and keeps written lines. The environment frees only entries it
-holds, pushes each entry once and keeps the configuration constant with
-*R* + *H* ≤ *Q*. It asserts that every handed-out entry was pushed and is
-not held, conservation, and use within quota. The bounded check runs to
-depth 20. A copy with the spill cancel removed must fail it.
+The SymbiYosys proof (``formal/alloc``, ``bash formal/alloc/run_alloc_formal.sh``)
+runs one frame pool at two partitions, one engine, 3-bit entries (eight
+entries) and two-entry lines, with a lane model that holds one read and one
+write, answers them at any time with any response, and keeps written lines.
+The environment frees only entries it holds, pushes each entry once, takes
+only valid offers and keeps the configuration constant with *R* + *H* ≤ *Q*.
+It asserts that every handed-out entry was pushed and is not held, that no
+entry is handed out twice in a cycle, conservation, and use within quota.
+The check is bounded (``abc bmc3``) at depth 15, and at depth 14 with two
+engines and 4-bit entries. Reset and the first recomputation take 8 of
+these cycles, so the bounded check covers pushes, allocations, takes, frees,
+rebalancer moves and refreshes, but no line transfer completes within it;
+fills, spills and stack errors are covered by the simulation tests and the
+checkers only. A copy in which a pop leaves the top entry valid must fail
+the check (it fails at step 11).

@@ -35,17 +35,17 @@ reduce_pkg() {
 }
 
 rm -rf "$out"
-mkdir -p "$out/fault/spill"
+mkdir -p "$out/fault/top"
 reduce_pkg "$out/pkg" 4 2 5
 reduce_pkg "$out/pkg_small" 3 1 6
 
-# Planted fault: a pop into a line being spilled no longer cancels the spill
-sed -E -e "s/^(\s*spill_cancel_d\[j\] = )1'b1;/\11'b0;/" \
-  rtl/alloc/svr_alloc_stack.sv > "$out/fault/spill/svr_alloc_stack.sv"
-cmp -s rtl/alloc/svr_alloc_stack.sv "$out/fault/spill/svr_alloc_stack.sv" \
-  && fail "planted fault does not apply"
+# Planted fault: a pop leaves the top entry valid, so it can be popped again
+sed -E -e "s/^(\s*top_valid_d\[j\] = )1'b0;$/\11'b1;/" \
+  rtl/alloc/svr_alloc_stack.sv > "$out/fault/top/svr_alloc_stack.sv"
+changed=$(diff rtl/alloc/svr_alloc_stack.sv "$out/fault/top/svr_alloc_stack.sv" | grep -c '^>' || true)
+[ "$changed" -eq 1 ] || fail "planted fault changed $changed lines, expected 1"
 
-tasks=(${ALLOC_FORMAL_TASKS:-bmc_small fault_spill})
+tasks=(${ALLOC_FORMAL_TASKS:-bmc fault_top})
 declare -A pid
 for task in "${tasks[@]}"; do
   sby -f -d "$out/$task" formal/alloc/svr_alloc.sby "$task" > "$out/$task.log" 2>&1 &

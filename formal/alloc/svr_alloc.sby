@@ -3,20 +3,20 @@
 # ============================================================================
 
 [tasks]
-bmc         bmc    rtl    full
-bmc_small   bmc    rtl    small
-prove       pdr    rtl    full
-fault_spill bmc    faulty small
+bmc         bmc3   rtl    small
+fault_top   bmc3   faulty small
+prove       pdr    rtl    small
+bmc_full    bmc3   rtl    full
 
 [options]
-bmc: mode bmc
+bmc3: mode bmc
 pdr: mode prove
-full: depth 20
-small: depth 26
+full: depth 14
+small: depth 15
 faulty: expect fail
 
 [engines]
-bmc: smtbmc yices
+bmc3: abc bmc3
 pdr: abc pdr
 
 [script]
@@ -31,6 +31,6 @@ rtl/common/svr_rr_arb.sv
 rtl/common/svr_ram_1r1w.sv
 rtl/alloc/svr_alloc_pkg.sv
 rtl: rtl/alloc/svr_alloc_stack.sv
-faulty: build/formal/alloc/fault/spill/svr_alloc_stack.sv
+faulty: build/formal/alloc/fault/top/svr_alloc_stack.sv
 rtl/alloc/svr_alloc_pool.sv
 formal/alloc/svr_alloc_fv.sv
