@@ -1,5 +1,6 @@
 rtl/hif/svr_hif_ffs.sv
 rtl/hif/svr_hif_pick.sv
+rtl/hif/svr_hif_dec.sv
 rtl/hif/svr_hif_pool.sv
 rtl/hif/svr_hif_adm.sv
 rtl/hif/svr_hif_haz.sv

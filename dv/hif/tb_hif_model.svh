@@ -162,6 +162,8 @@
   bit      model_on = 1'b1;
   bit      wake_force = 1'b0;
   bit      wake_from_alloc = 1'b0;
+  bit      wake_src_alloc = 1'b0;
+  int      cnt_alloc_wake_rel = 0;
   bit      ar_now = 1'b0;
   int      redisp_gap[$];
   int      wake_gap[$];
@@ -851,7 +853,10 @@
     // a forced wake comes from svr_mdc or from svr_alloc in turn
     wake <= chance(p_wake) || (wake_force && !wake_from_alloc);
     alloc_wake <= chance(p_wake) || (wake_force && wake_from_alloc);
-    if (wake_force) wake_from_alloc = !wake_from_alloc;
+    if (wake_force) begin
+      wake_src_alloc = wake_from_alloc;
+      wake_from_alloc = !wake_from_alloc;
+    end
     if (wake_force) begin
       t_wake = cyc;
       wake_seen = 1'b0;

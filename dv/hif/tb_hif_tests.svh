@@ -292,6 +292,12 @@
     cfg_part[0].wr_max = 7'd6;
     cfg_part[0].wq_max = 7'd3;
     cfg_part[1].wq_max = 7'd2;
+    // minimums held by busy partitions, so grants and releases of one
+    // partition meet in a cycle below, at and above its minimum
+    cfg_part[0].rd_min = 8'd6;
+    cfg_part[0].wr_min = 7'd3;
+    cfg_part[1].rd_min = 8'd4;
+    cfg_part[1].wr_min = 7'd2;
     for (int i = 0; i < 600; i++) random_op(50, 10, 30, 1'b0, 2, 8);
     drain(400000);
     $display("MEASURE %s: peak read trackers p0 %0d p1 %0d p2 %0d, write p1 %0d", test_name,
@@ -333,6 +339,7 @@
       end
     join
     if (wake_gap.size() == 0) fail("no re-dispatch after a wake");
+    if (cnt_alloc_wake_rel == 0) fail("no re-dispatch after an allocator wake");
     wake_lat = wake_gap.min()[0];
     foreach (wake_gap[i]) begin
       if (wake_gap[i] > wake_lat + 8) fail($sformatf("wake latency %0d and %0d", wake_lat, wake_gap[i]));
@@ -640,6 +647,7 @@
         if (tn >= 0 && t_wake > tn && !wake_seen) begin
           wake_gap.push_back(int'(cyc - t_wake));
           wake_seen = 1'b1;
+          if (wake_src_alloc) cnt_alloc_wake_rel++;
         end
       end
       if (ldec_rd_valid && ldec_rd.merge && ldec_rd.resp != RespOkay) cnt_merge_fail++;

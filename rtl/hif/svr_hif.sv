@@ -341,43 +341,30 @@ module svr_hif
   assign nack_wr       = mdc_hif_nack_valid_i && mdc_hif_nack_i.op != LopRead;
   assign nack_idx      = mdc_hif_nack_i.trk;
 
-  // Completion, flight-end and requeue vectors per tracker
+  // Completion and requeue vectors per tracker
   logic [NumRdTrk-1:0] rd_done;
-  logic [NumRdTrk-1:0] rd_flight_clr;
   logic [NumWrTrk-1:0] wr_done;
-  logic [NumWrTrk-1:0] wr_flight_clr;
   logic [NumWrTrk-1:0] wr_merged;
 
   always_comb begin
-    rd_done       = '0;
-    rd_flight_clr = '0;
-    wr_done       = '0;
-    wr_flight_clr = '0;
-    wr_merged     = '0;
+    rd_done   = '0;
+    wr_done   = '0;
+    wr_merged = '0;
     if (rd_comp_valid) begin
-      rd_done[rd_comp_idx]       = 1'b1;
-      rd_flight_clr[rd_comp_idx] = 1'b1;
+      rd_done[rd_comp_idx] = 1'b1;
     end
     if (decerr_rd) begin
       rd_done[decerr_idx] = 1'b1;
     end
-    if (nack_rd) begin
-      rd_flight_clr[nack_idx] = 1'b1;
-    end
     if (wr_comp_valid) begin
-      wr_done[wr_comp_idx]       = 1'b1;
-      wr_flight_clr[wr_comp_idx] = 1'b1;
+      wr_done[wr_comp_idx] = 1'b1;
     end
     if (merge_valid) begin
-      wr_flight_clr[merge_idx] = 1'b1;
-      wr_merged[merge_idx]     = merge_ok;
-      wr_done[merge_idx]       = !merge_ok;
+      wr_merged[merge_idx] = merge_ok;
+      wr_done[merge_idx]   = !merge_ok;
     end
     if (decerr_wr) begin
       wr_done[WrTrkW'(decerr_idx)] = 1'b1;
-    end
-    if (nack_wr) begin
-      wr_flight_clr[WrTrkW'(nack_idx)] = 1'b1;
     end
   end
 
@@ -546,8 +533,10 @@ module svr_hif
       .decerr_idx_o       (decerr_idx),
       .err_valid_o        (disp_err_valid),
       .err_o              (disp_err),
-      .rd_flight_clr_i    (rd_flight_clr),
-      .wr_flight_clr_i    (wr_flight_clr),
+      .rd_end_valid_i     ({nack_rd, rd_comp_valid}),
+      .rd_end_idx_i       ({nack_idx, rd_comp_idx}),
+      .wr_end_valid_i     ({nack_wr, merge_valid, wr_comp_valid}),
+      .wr_end_idx_i       ({WrTrkW'(nack_idx), merge_idx, wr_comp_idx}),
       .rd_comp_valid_i    (rd_comp_valid),
       .rd_comp_idx_i      (rd_comp_idx),
       .credit_msch_valid_i(msch_hif_wcredit_valid_i),

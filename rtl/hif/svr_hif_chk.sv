@@ -70,7 +70,17 @@ module svr_hif_chk
     input logic      [NumPart-1:0] grant_share_req,
     input svr_prio_e [NumPart-1:0] qos_hif_prio_i,
     input logic      [NumPart-1:0] qos_hif_allow_i,
-    input logic      [ NumEng-1:0] eng_hif_fence_req_i
+    input logic      [ NumEng-1:0] eng_hif_fence_req_i,
+
+    // reserved-minimum check of the two tracker pools
+    input logic [     NumPart-1:0][RdTrkW:0] rd_pool_used,
+    input logic [     NumPart-1:0][RdTrkW:0] rd_pool_min,
+    input logic [       PartW-1:0]           rd_pool_req,
+    input logic [RdTrkW+PartW+1:0]           rd_pool_others,
+    input logic [     NumPart-1:0][WrTrkW:0] wr_pool_used,
+    input logic [     NumPart-1:0][WrTrkW:0] wr_pool_min,
+    input logic [       PartW-1:0]           wr_pool_req,
+    input logic [WrTrkW+PartW+1:0]           wr_pool_others
 );
 
   localparam int unsigned SeqW = 32;
@@ -271,7 +281,44 @@ module svr_hif_chk
     end
   end
 
+  // ==========================================================================
+  // Admission: the reserved minimums of the other partitions, exactly
+  // ==========================================================================
+  logic [NumPart-1:0][RdTrkW:0] rd_min_q;
+  logic [NumPart-1:0][WrTrkW:0] wr_min_q;
+  int unsigned rd_others_ref;
+  int unsigned wr_others_ref;
+
+  always_ff @(posedge clk_i) begin
+    rd_min_q <= rd_pool_min;
+    wr_min_q <= wr_pool_min;
+  end
+
+  always_comb begin
+    rd_others_ref = 0;
+    wr_others_ref = 0;
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      if (PartW'(p) != rd_pool_req && rd_pool_used[p] < rd_pool_min[p]) begin
+        rd_others_ref += int'(rd_pool_min[p]) - int'(rd_pool_used[p]);
+      end
+      if (PartW'(p) != wr_pool_req && wr_pool_used[p] < wr_pool_min[p]) begin
+        wr_others_ref += int'(wr_pool_min[p]) - int'(wr_pool_used[p]);
+      end
+    end
+  end
+
 `ifndef SVR_FORMAL
+  // with the minimums unchanged for a cycle, the check is exact
+  a_rd_reserve_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_min_q == rd_pool_min |-> int'($signed(
+      rd_pool_others
+  )) == int'(rd_others_ref));
+
+  a_wr_reserve_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_min_q == wr_pool_min |-> int'($signed(
+      wr_pool_others
+  )) == int'(wr_others_ref));
+
   // an excess grant only while no in-share partition asks
   a_share_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -379,5 +426,13 @@ bind svr_hif svr_hif_chk u_chk (
     .grant_share_req     (u_disp.u_grant.share_req),
     .qos_hif_prio_i      (qos_hif_prio_i),
     .qos_hif_allow_i     (qos_hif_allow_i),
-    .eng_hif_fence_req_i (eng_hif_fence_req_i)
+    .eng_hif_fence_req_i (eng_hif_fence_req_i),
+    .rd_pool_used        (u_pool_rd.used_q),
+    .rd_pool_min         (u_pool_rd.part_min_i),
+    .rd_pool_req         (u_pool_rd.req_part_i),
+    .rd_pool_others      (u_pool_rd.others_now),
+    .wr_pool_used        (u_pool_wr.used_q),
+    .wr_pool_min         (u_pool_wr.part_min_i),
+    .wr_pool_req         (u_pool_wr.req_part_i),
+    .wr_pool_others      (u_pool_wr.others_now)
 );

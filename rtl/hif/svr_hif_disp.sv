@@ -50,11 +50,14 @@ module svr_hif_disp
     output logic                  err_valid_o,
     output svr_err_t              err_o,
 
-    // in-flight tracking
-    input logic [NumRdTrk-1:0] rd_flight_clr_i,
-    input logic [NumWrTrk-1:0] wr_flight_clr_i,
-    input logic                rd_comp_valid_i,
-    input logic [  RdTrkW-1:0] rd_comp_idx_i,
+    // ends of flight: read completion and NACK; write completion, merge
+    // data and NACK
+    input logic [       1:0]             rd_end_valid_i,
+    input logic [       1:0][RdTrkW-1:0] rd_end_idx_i,
+    input logic [       2:0]             wr_end_valid_i,
+    input logic [       2:0][WrTrkW-1:0] wr_end_idx_i,
+    input logic                          rd_comp_valid_i,
+    input logic [RdTrkW-1:0]             rd_comp_idx_i,
 
     // write credits
     input logic             credit_msch_valid_i,
@@ -419,16 +422,43 @@ module svr_hif_disp
   // ==========================================================================
   // In-flight operations per region
   // ==========================================================================
-  logic [ NumRdTrk-1:0] rd_flight_q;
-  logic [ NumWrTrk-1:0] wr_flight_q;
-  logic [ NumRdTrk-1:0] rd_flight_d;
-  logic [ NumWrTrk-1:0] wr_flight_d;
+  // One count per region. An operation leaving the check stage is counted a
+  // cycle later and marks its region busy beside the count meanwhile, which
+  // keeps the range compare off the counter.
+  localparam int unsigned FlightW = RdTrkW + 1;
+
+  logic [NumRdTrk-1:0] rd_flight_q;
+  logic [NumWrTrk-1:0] wr_flight_q;
+  logic [NumRdTrk-1:0] rd_flight_d;
+  logic [NumWrTrk-1:0] wr_flight_d;
+  logic [1:0] rd_end;
+  logic [1:0][RegionW-1:0] rd_end_region;
+  logic [2:0] wr_end;
+  logic [2:0][RegionW-1:0] wr_end_region;
+  logic go_q;
+  logic [RegionW-1:0] go_region_q;
+  logic [NumRegion-1:0][FlightW-1:0] flight_cnt_q;
+  logic [NumRegion-1:0][FlightW-1:0] flight_cnt_d;
   logic [NumRegion-1:0] busy_q;
   logic [NumRegion-1:0] busy_d;
 
   always_comb begin
-    rd_flight_d = rd_flight_q & ~rd_flight_clr_i;
-    wr_flight_d = wr_flight_q & ~wr_flight_clr_i;
+    rd_flight_d = rd_flight_q;
+    wr_flight_d = wr_flight_q;
+    for (int unsigned k = 0; k < 2; k++) begin
+      rd_end[k]        = rd_end_valid_i[k] && rd_flight_q[rd_end_idx_i[k]];
+      rd_end_region[k] = rd_region_i[rd_end_idx_i[k]];
+      if (rd_end_valid_i[k]) begin
+        rd_flight_d[rd_end_idx_i[k]] = 1'b0;
+      end
+    end
+    for (int unsigned k = 0; k < 3; k++) begin
+      wr_end[k]        = wr_end_valid_i[k] && wr_flight_q[wr_end_idx_i[k]];
+      wr_end_region[k] = wr_region_i[wr_end_idx_i[k]];
+      if (wr_end_valid_i[k]) begin
+        wr_flight_d[wr_end_idx_i[k]] = 1'b0;
+      end
+    end
     if (d2_go && d2_wr_q) begin
       wr_flight_d[WrTrkW'(d2_idx_q)] = 1'b1;
     end
@@ -437,30 +467,34 @@ module svr_hif_disp
     end
   end
 
-  // The region OR runs on registered flight bits, and the operation leaving
-  // the check stage is added beside it to keep the range compare off the OR.
   always_comb begin
-    busy_d = '0;
-    for (int unsigned t = 0; t < NumRdTrk; t++) begin
-      busy_d[rd_region_i[t]] = busy_d[rd_region_i[t]] || (rd_flight_q[t] && !rd_flight_clr_i[t]);
-    end
-    for (int unsigned t = 0; t < NumWrTrk; t++) begin
-      busy_d[wr_region_i[t]] = busy_d[wr_region_i[t]] || (wr_flight_q[t] && !wr_flight_clr_i[t]);
-    end
-    if (d2_go) begin
-      busy_d[d2_region_q] = 1'b1;
+    for (int unsigned n = 0; n < NumRegion; n++) begin
+      flight_cnt_d[n] = flight_cnt_q[n] + FlightW'(go_q && go_region_q == RegionW'(n));
+      for (int unsigned k = 0; k < 2; k++) begin
+        flight_cnt_d[n] = flight_cnt_d[n] - FlightW'(rd_end[k] && rd_end_region[k] == RegionW'(n));
+      end
+      for (int unsigned k = 0; k < 3; k++) begin
+        flight_cnt_d[n] = flight_cnt_d[n] - FlightW'(wr_end[k] && wr_end_region[k] == RegionW'(n));
+      end
+      busy_d[n] = flight_cnt_d[n] != '0 || (d2_go && d2_region_q == RegionW'(n));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_flight_q <= '0;
-      wr_flight_q <= '0;
-      busy_q      <= '0;
+      rd_flight_q  <= '0;
+      wr_flight_q  <= '0;
+      go_q         <= 1'b0;
+      go_region_q  <= '0;
+      flight_cnt_q <= '0;
+      busy_q       <= '0;
     end else begin
-      rd_flight_q <= rd_flight_d;
-      wr_flight_q <= wr_flight_d;
-      busy_q      <= busy_d;
+      rd_flight_q  <= rd_flight_d;
+      wr_flight_q  <= wr_flight_d;
+      go_q         <= d2_go;
+      go_region_q  <= d2_region_q;
+      flight_cnt_q <= flight_cnt_d;
+      busy_q       <= busy_d;
     end
   end
 

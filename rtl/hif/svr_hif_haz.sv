@@ -218,9 +218,11 @@ module svr_hif_haz
   logic [NumRdTrk-1:0] rd_live_tail;
   logic [NumWrTrk-1:0] wr_live_tail;
   logic rd_ret_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // class bits are constant, kept for the checkers
   logic [PrevW-1:0] rd_ret_ptr_q;
   logic wr_ret_valid_q;
   logic [PrevW-1:0] wr_ret_ptr_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [WrTrkW-1:0] wr_ret_idx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -344,6 +346,24 @@ module svr_hif_haz
   end
 
   // ==========================================================================
+  // Retire broadcasts seen by a previous-operation pointer
+  // ==========================================================================
+  // The class bit of the pointer picks the read or the write broadcast, so
+  // each entry compares its index against two broadcasts, the current one
+  // and last cycle's repeat, rather than against all four.
+  function automatic logic prev_retires(logic [PrevW-1:0] ptr);
+    logic now_valid;
+    logic [RdTrkW-1:0] now_idx;
+    logic rep_valid;
+    logic [RdTrkW-1:0] rep_idx;
+    now_valid = ptr[PrevW-1] ? wr_ret_valid : rd_ret_valid;
+    now_idx   = ptr[PrevW-1] ? RdTrkW'(wr_ret_idx) : rd_ret_idx;
+    rep_valid = ptr[PrevW-1] ? wr_ret_valid_q : rd_ret_valid_q;
+    rep_idx   = ptr[PrevW-1] ? wr_ret_ptr_q[RdTrkW-1:0] : rd_ret_ptr_q[RdTrkW-1:0];
+    return (now_valid && ptr[RdTrkW-1:0] == now_idx) || (rep_valid && ptr[RdTrkW-1:0] == rep_idx);
+  endfunction
+
+  // ==========================================================================
   // Read entries
   // ==========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -357,10 +377,7 @@ module svr_hif_haz
     end else begin
       for (int unsigned t = 0; t < NumRdTrk; t++) begin
         // retire broadcasts
-        if (rd_prev_valid_q[t] && ((rd_ret_valid && rd_prev_q[t] == rd_ret_ptr)
-            || (wr_ret_valid && rd_prev_q[t] == wr_ret_ptr)
-            || (rd_ret_valid_q && rd_prev_q[t] == rd_ret_ptr_q)
-            || (wr_ret_valid_q && rd_prev_q[t] == wr_ret_ptr_q))) begin
+        if (rd_prev_valid_q[t] && prev_retires(rd_prev_q[t])) begin
           rd_prev_valid_q[t] <= 1'b0;
         end
         if (rd_pw_valid_q[t] && ((wr_ret_valid && rd_pw_q[t] == wr_ret_idx)
@@ -424,10 +441,7 @@ module svr_hif_haz
       wr_prev_valid_q <= '0;
     end else begin
       for (int unsigned t = 0; t < NumWrTrk; t++) begin
-        if (wr_prev_valid_q[t] && ((rd_ret_valid && wr_prev_q[t] == rd_ret_ptr)
-            || (wr_ret_valid && wr_prev_q[t] == wr_ret_ptr)
-            || (rd_ret_valid_q && wr_prev_q[t] == rd_ret_ptr_q)
-            || (wr_ret_valid_q && wr_prev_q[t] == wr_ret_ptr_q))) begin
+        if (wr_prev_valid_q[t] && prev_retires(wr_prev_q[t])) begin
           wr_prev_valid_q[t] <= 1'b0;
         end
         if (comp_wr_i[t]) begin

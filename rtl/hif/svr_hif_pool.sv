@@ -167,25 +167,57 @@ module svr_hif_pool
   // Net step c = grant - releases. A step of +1 lowers a deficit while the
   // count is below the minimum, and a step of -j raises it once for each
   // i <= j with the count below the minimum plus i.
+  logic [NumPart-1:0][FreePorts:0] below;
+
   always_comb begin
-    delta_sum_d = '0;
     for (int unsigned p = 0; p < NumPart; p++) begin
       logic take;
       logic [FreePorts:0] drop;
+      for (int unsigned i = 0; i <= FreePorts; i++) begin
+        below[p][i] = (CntW + 1)'(used_q[p]) < (CntW + 1)'(part_min_i[p]) + (CntW + 1)'(i);
+      end
       take = grant && req_part_i == PartW'(p);
       drop = part_frees[p] - (FreePorts + 1)'(take);
       delta_d[p] = '0;
       if (take && part_frees[p] == '0) begin
-        delta_d[p] = (used_q[p] < part_min_i[p]) ? '1 : '0;
+        delta_d[p] = below[p][0] ? '1 : '0;
       end else begin
         for (int unsigned i = 1; i <= FreePorts; i++) begin
-          if (drop >= (FreePorts + 1)'(i)
-              && (CntW + 1)'(used_q[p]) < (CntW + 1)'(part_min_i[p]) + (CntW + 1)'(i)) begin
+          if (drop >= (FreePorts + 1)'(i) && below[p][i]) begin
             delta_d[p] = delta_d[p] + 1'b1;
           end
         end
       end
-      delta_sum_d = delta_sum_d + SumW'($signed(delta_d[p]));
+    end
+  end
+
+  // The same total, summed per event rather than over the partitions, so
+  // that no adder tree follows the release select. The k-th release of a
+  // partition in a cycle counts at step k, less one when the partition is
+  // also granted, and a grant alone counts at step 0.
+  localparam int unsigned RankW = $clog2(FreePorts + 1);
+
+  always_comb begin
+    logic [PartW-1:0] owner;
+    logic [RankW-1:0] rank;
+    delta_sum_d = '0;
+    if (grant && part_frees[req_part_i] == '0 && below[req_part_i][0]) begin
+      delta_sum_d = '1;
+    end
+    for (int unsigned f = 0; f < FreePorts; f++) begin
+      owner = owner_q[free_idx_i[f]];
+      rank  = RankW'(1);
+      for (int unsigned g = 0; g < f; g++) begin
+        if (free_valid_i[g] && owner_q[free_idx_i[g]] == owner) begin
+          rank = rank + 1'b1;
+        end
+      end
+      if (grant && req_part_i == owner) begin
+        rank = rank - 1'b1;
+      end
+      if (free_valid_i[f] && rank != '0 && below[owner][rank]) begin
+        delta_sum_d = delta_sum_d + 1'b1;
+      end
     end
   end
 

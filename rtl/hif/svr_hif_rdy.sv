@@ -99,10 +99,19 @@ module svr_hif_rdy
   assign fast_part  = age_part_q[FreshStages-1];
   assign fast_valid = age_valid_q[FreshStages-1] && fresh_i && !nonempty_q[fast_part];
 
+  logic [NumTrk-1:0] fast_sel;
+
+  svr_hif_dec #(
+      .N(NumTrk)
+  ) u_fast_dec (
+      .valid_i(fast_valid),
+      .idx_i  (fast_idx),
+      .sel_o  (fast_sel)
+  );
+
   always_comb begin
     for (int unsigned t = 0; t < NumTrk; t++) begin
-      want[t] = need_q[t] && (loc_q[t] == LocIdle) && clear_i[t]
-             && !(fast_valid && fast_idx == IdxW'(t));
+      want[t] = need_q[t] && (loc_q[t] == LocIdle) && clear_i[t] && !fast_sel[t];
     end
   end
 
@@ -167,6 +176,52 @@ module svr_hif_rdy
   // ==========================================================================
   // Tracker location
   // ==========================================================================
+  logic [NumTrk-1:0] push_sel;
+  logic [NumTrk-1:0] pop_sel;
+  logic [NumTrk-1:0] held_sel;
+  logic [NumTrk-1:0] nack_sel;
+  logic [NumTrk-1:0] alloc_sel;
+
+  svr_hif_dec #(
+      .N(NumTrk)
+  ) u_push_dec (
+      .valid_i(push_valid),
+      .idx_i  (push_idx),
+      .sel_o  (push_sel)
+  );
+
+  svr_hif_dec #(
+      .N(NumTrk)
+  ) u_pop_dec (
+      .valid_i(pop_i),
+      .idx_i  (pop_idx),
+      .sel_o  (pop_sel)
+  );
+
+  svr_hif_dec #(
+      .N(NumTrk)
+  ) u_held_dec (
+      .valid_i(held_i),
+      .idx_i  (held_idx_i),
+      .sel_o  (held_sel)
+  );
+
+  svr_hif_dec #(
+      .N(NumTrk)
+  ) u_nack_dec (
+      .valid_i(nack_i),
+      .idx_i  (nack_idx_i),
+      .sel_o  (nack_sel)
+  );
+
+  svr_hif_dec #(
+      .N(NumTrk)
+  ) u_alloc_dec (
+      .valid_i(alloc_i),
+      .idx_i  (alloc_idx_i),
+      .sel_o  (alloc_sel)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       need_q <= '0;
@@ -189,26 +244,26 @@ module svr_hif_rdy
           LocIdle, LocList, LocFlight: ;
           default: ;
         endcase
-        if (push_valid && push_idx == IdxW'(t)) begin
+        if (push_sel[t]) begin
           loc_q[t] <= LocList;
         end
-        if (pop_i && pop_idx == IdxW'(t)) begin
+        if (pop_sel[t]) begin
           loc_q[t] <= LocFlight;
         end
-        if (held_i && held_idx_i == IdxW'(t)) begin
+        if (held_sel[t]) begin
           loc_q[t] <= LocHeld;
         end
         if (requeue_i[t]) begin
           loc_q[t] <= LocIdle;
         end
-        if (nack_i && nack_idx_i == IdxW'(t)) begin
+        if (nack_sel[t]) begin
           loc_q[t] <= wake_i ? LocIdle : LocPark;
         end
         if (done_i[t]) begin
           need_q[t] <= 1'b0;
           loc_q[t]  <= LocIdle;
         end
-        if (alloc_i && alloc_idx_i == IdxW'(t)) begin
+        if (alloc_sel[t]) begin
           need_q[t] <= alloc_need_i;
           loc_q[t]  <= LocIdle;
         end
