@@ -476,16 +476,21 @@ module tb_msch;
   // Clocked driver and monitor
   // ==========================================================================
   logic [NumClient-1:0] presented;
+  bit                   host_first_taken;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > Watchdog) fail($sformatf("watchdog, %0d requests open", open_req.size()));
     if (rst_n) begin
       // acceptance in client order
+      host_first_taken = 1'b0;
       for (int c = 0; c < NumClient; c++) begin
         if (cl_valid[c] && cl_ready[c]) begin
           on_accept(c, cl_req[c], cl_wdata[c]);
           void'(stim[c].pop_front());
+          if (c == Host && !cl_req[c].write && cl_req[c].ctx[11:10] == 2'b10) begin
+            host_first_taken = 1'b1;
+          end
         end
       end
       if (rd_valid) on_read_return();
@@ -568,6 +573,8 @@ module tb_msch;
         bit offer;
         offer = stim[c].size() > 0 && $urandom_range(1, 100) <= offer_pct[c];
         if (cl_valid[c] && !cl_ready[c]) offer = 1'b1;
+        // the host lane presents a second beat right after its first
+        if (c == Host && host_first_taken) offer = stim[c].size() > 0;
         if (offer && c == Host && stim[c][0].req.write && credits <= 0) begin
           offer = 1'b0;
         end

@@ -552,6 +552,9 @@
     cfg.age_max = 10'd1023;
     u_ddr.set_ready(100, 100, 0);
     ready_k = 2;
+    // a first read holds the AR register, so that none of the reads below issues early
+    add(Host, make_item(Host, 1'b0, 1'b0, make_line(31, 500, 0), PrioShare, 0));
+    while (!(beat_valid && !beat_write)) @(posedge clk);
     for (int i = 0; i < 30; i++) begin
       svr_prio_e prio = svr_prio_e'(2 - i % 3);
       int        client = i % 5 == 0 ? Mdc : Host;
@@ -595,7 +598,8 @@
 
   always @(posedge clk) begin
     if (rst_n && arvalid && arready) begin
-      longint line = longint'(araddr) >> LineOffW;
+      longint line;
+      line = longint'(araddr) >> LineOffW;
       if (pair_line.exists(line)) begin
         if (pair_line[line] > 0) pair_first_ar[int'(pair_line[line])] = cycle;
         else pair_second_ar[int'(-pair_line[line])] = cycle;
@@ -639,8 +643,15 @@
     wait_idle(40000);
     check_image();
     for (int p = 1; p <= pairs; p++) begin
-      if (!pair_first_ar.exists(p) || !pair_second_ar.exists(p)) fail("a beat of a pair never issued");
-      if (pair_second_ar[p] != pair_first_ar[p] + 1) late++;
+      if (!pair_first_ar.exists(p) || !pair_second_ar.exists(p)) begin
+        fail($sformatf("a beat of pair %0d never issued (%0b %0b)", p, pair_first_ar.exists(p),
+                       pair_second_ar.exists(p)));
+      end
+      if (pair_second_ar[p] != pair_first_ar[p] + 1) begin
+        $display("%s: pair %0d: first beat issued at %0d, second at %0d", test_name, p,
+                 pair_first_ar[p], pair_second_ar[p]);
+        late++;
+      end
     end
     $display("%s: %0d of %0d second beats not in the cycle after their first", test_name, late,
              pairs);

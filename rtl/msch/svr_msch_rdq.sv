@@ -78,6 +78,7 @@ module svr_msch_rdq
   logic          [RdqDepth-1:0]             old_q;
   logic          [RdqDepth-1:0]             aged_q;
   logic          [RdqDepth-1:0]             link_q;
+  logic          [RdqDepth-1:0]             follow_q;
   logic          [RdqDepth-1:0][RdIdxW-1:0] link_idx_q;
   logic          [RdqDepth-1:0][WrIdxW-1:0] widx_q;
   logic          [RdqDepth-1:0][WrIdxW-1:0] blk_widx_q;
@@ -170,6 +171,7 @@ module svr_msch_rdq
       old_q      <= '0;
       aged_q     <= '0;
       link_q     <= '0;
+      follow_q   <= '0;
       link_idx_q <= '0;
       widx_q     <= '0;
       blk_widx_q <= '0;
@@ -226,15 +228,23 @@ module svr_msch_rdq
           old_q[cmt_i[c].idx]    <= 1'b0;
           aged_q[cmt_i[c].idx]   <= 1'b0;
           link_q[cmt_i[c].idx]   <= 1'b0;
+          follow_q[cmt_i[c].idx] <= 1'b0;
           ent_q[cmt_i[c].idx]    <= cmt_i[c].ent;
           blk_q[cmt_i[c].idx]    <= claim_any[cmt_i[c].idx];
         end
       end
 
-      // second beat of a two-beat line, linked to its first
-      if (cmt_i[ClientHost].valid && cmt_i[ClientHost].link) begin
+      // The second beat of a two-beat line waits for the launch of its first,
+      // which offers it ahead of the select in the next cycle. A first beat
+      // that takes its data from a queued write does not hold its second.
+      if (cmt_i[ClientHost].valid && cmt_i[ClientHost].link && !fwd_q[cmt_i[ClientHost].link_idx])
+      begin
         link_q[cmt_i[ClientHost].link_idx]     <= 1'b1;
         link_idx_q[cmt_i[ClientHost].link_idx] <= cmt_i[ClientHost].idx;
+        follow_q[cmt_i[ClientHost].idx]        <= 1'b1;
+      end
+      if (launch_i && link_q[cand_idx_o]) begin
+        follow_q[link_idx_q[cand_idx_o]] <= 1'b0;
       end
     end
   end
@@ -315,7 +325,7 @@ module svr_msch_rdq
   // ==========================================================================
   // Selection levels
   // ==========================================================================
-  assign elig = valid_q & ~issued_q & ~wait_q & ~fwd_q;
+  assign elig = valid_q & ~issued_q & ~wait_q & ~fwd_q & ~follow_q;
 
   always_comb begin
     level_o = '0;
