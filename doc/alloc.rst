@@ -112,7 +112,7 @@ Lines move between the slots and DRAM as follows:
 
 Requests carry tag ``{SrcAlloc, s}``, ``prio = PrioBg`` and ``part`` = the
 list's partition (0 for the shared list). The context holds the DRAM line
-address in bits 29:0 and, in bit 31, a mark for the writes of a sync. Each
+address in its low 30 bits and, in its top bit, a mark for the writes of a sync. Each
 pool takes the responses whose tag index falls in its own stack range and
 registers them before use.
 

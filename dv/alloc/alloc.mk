@@ -19,3 +19,18 @@ $(ALLOC_BIN): $(ALLOC_SRC) dv/alloc/tb_alloc_tests.svh
 
 $(addprefix test-,$(ALLOC_TESTS)): test-%: $(ALLOC_BIN)
 	$(ALLOC_BIN) $(VL_RUN_ARGS) +test=$*
+
+# Random traffic again with the RAM wrappers tiled from the ASAP7 macro models
+ALLOC_ASAP7_BIN := $(BUILD)/alloc/asap7/tb_alloc
+
+TESTS += alloc_random_asap7
+
+$(ALLOC_ASAP7_BIN): $(ALLOC_SRC) dv/alloc/tb_alloc_tests.svh
+	@mkdir -p $(BUILD)/alloc/asap7
+	@$(VERILATOR) $(VL_SIM_FLAGS) -DSVR_ASAP7_MACROS -Idv/alloc --top-module tb_alloc \
+	    --Mdir $(BUILD)/alloc/asap7 -o tb_alloc $(ALLOC_SRC) $(shell cat rtl/svr_asap7_models.f) \
+	    > $(BUILD)/alloc/asap7/build.log 2>&1 \
+	    || { tail -40 $(BUILD)/alloc/asap7/build.log; echo "TEST FAILED: alloc_random_asap7: build"; exit 1; }
+
+test-alloc_random_asap7: $(ALLOC_ASAP7_BIN)
+	$(ALLOC_ASAP7_BIN) $(VL_RUN_ARGS) +test=alloc_random

@@ -369,7 +369,8 @@ module svr_alloc_stack
     xfer_req_o.addr         = xaddr_q;
     xfer_req_o.tag.src      = SrcAlloc;
     xfer_req_o.tag.idx      = TrkW'(StkBase + 32'(xstk_q));
-    xfer_req_o.ctx          = {xkind_q == XferMirror, 1'b0, xaddr_q[MemAddrW-1:LineOffW]};
+    xfer_req_o.ctx[CtxW-1]       = xkind_q == XferMirror;
+    xfer_req_o.ctx[MemLineW-1:0] = xaddr_q[MemAddrW-1:LineOffW];
     xfer_req_o.prio         = PrioBg;
     xfer_req_o.part         = xpart;
     xfer_wdata_o            = '0;
