@@ -125,51 +125,77 @@ the old data, and callers that need the new data forward it themselves.
 or a write queue of 64 entries, chooses one command per cycle for the memory
 port and returns every response on the ``msch_rd`` or ``msch_wr``
 broadcast. Read IDs are read-queue entries and write IDs are write-queue
-entries.
+entries. Tags and contexts are returned unchanged.
 
 4.1 Clients and entries
 -----------------------
 
-Each client owns a fixed range of entries, so a client never waits for
-another client's entries. The following table gives the ranges. A further
-client (allocator stacks, copy engines) is added as another range and
-another lane of the enqueue pipeline.
+Each client has its own lane and owns a fixed range of entries, so a client
+never waits for another client's entries. The following table gives the
+ranges.
 
-========  ==============  ===============  ==========================================
-Client    Read entries    Write entries    Notes
-========  ==============  ===============  ==========================================
-``ldec``  0 to 111        0 to 55          host path; writes hold credits and merge
-``mdc``   112 to 127      56 to 63         descriptor fills and write-backs
-========  ==============  ===============  ==========================================
+=========  ==============  ===============  ==============================================
+Client     Read entries    Write entries    Notes
+=========  ==============  ===============  ==============================================
+``ldec``   0 to 103        0 to 47          host path and copy reads; host writes hold
+                                            credits and merge
+``mdc``    104 to 119      48 to 55         descriptor fills and write-backs
+``alloc``  120 to 123      56 to 57         free-list stack fills and spills
+``tier``   124 to 127      58 to 60         sweep ring and copy destination writes
+``rpk``    none            61 to 63         copy destination writes only
+=========  ==============  ===============  ==============================================
 
-``ldec_msch_ready`` is low only for a read that finds all 112 host read
-entries held. ``mdc_msch_ready`` is low only for a read that finds 16 or a
-write that finds 8 descriptor entries held. A host write always finds an
-entry because ``svr_hif`` sends it only with a credit. Write data and
-strobes are kept in one ``svr_ram_1r1w`` per client (64 and 32 words of
-576 bits), so each client writes its own RAM in every cycle. Read tags and
-contexts are kept in RAM in the same way.
+A lane's ready is low only for a request that finds every entry of its
+range and type held. The ``rpk`` lane has no read entries, so its ready is
+low for a read, and the checker asserts that it never presents one. A host
+write always finds an entry because ``svr_hif`` sends it only with a credit.
+
+Every lane has the four ports below, with ``<client>`` one of ``ldec``,
+``mdc``, ``alloc``, ``tier`` and ``rpk``.
+
+===========================  =========  ===============  ======================================
+Port                         Direction  Type             Meaning
+===========================  =========  ===============  ======================================
+``<client>_msch_valid_i``    in         ``logic``        request valid
+``<client>_msch_ready_o``    out        ``logic``        request accepted when both are high
+``<client>_msch_req_i``      in         ``svr_dreq_t``   line address, write, narrow, tag,
+                                                         context, priority, partition
+``<client>_msch_wdata_i``    in         ``svr_wdata_t``  write data and strobes
+===========================  =========  ===============  ======================================
+
+Write data is kept in one store per client, so every lane can write its own
+store in every cycle. The host store (64 words of 576 bits) and the
+``mdc`` store (32 words) are ``svr_ram_1r1w`` instances. The ``alloc``,
+``tier`` and ``rpk`` stores hold 2 or 3 lines and are flops. Read tags and
+contexts are kept per client in the same way, the ``ldec`` range in a
+128-word ``svr_ram_1r1w`` and the other ranges in flops.
 
 4.2 Enqueue pipeline
 --------------------
 
-Every client has its own lane, and each lane accepts one request per cycle.
-The stages are as follows.
+Each lane accepts one request per cycle. The stages are as follows.
 
 =====  ==================================================================================
 Stage  Work
 =====  ==================================================================================
-E0     Handshake. The request takes the next free entry of its client and type.
+E0     Handshake. The request takes the next free entry of its client and type. A write
+       of a lane other than ``ldec`` stores its line at once.
 E1     The line address is compared with the 128 read and 64 write entries, and with
        the requests of every lane in E1 and E2. Bank and row are extracted.
 E2     Hazards are resolved and the entry is committed. A merge reads the older line.
-E3     The line, or the merged line, is written to the write RAM.
+E3     A host line, or the merged line, is written to the host store.
 =====  ==================================================================================
 
-Requests of one cycle are ordered by client (``ldec`` before ``mdc``), and
-the order of acceptance is the order that every ordering rule below refers
-to. A committed entry can be selected in the cycle after E2, so an
-uncontended read reaches ARVALID 5 cycles after its handshake.
+Requests of one cycle are ordered by lane (``ldec``, ``mdc``, ``alloc``,
+``tier``, ``rpk``), and the order of acceptance is the order that every
+ordering rule below refers to. A committed entry can be selected in the
+cycle after E2, so an uncontended read reaches ARVALID 5 cycles after its
+handshake.
+
+The write-queue compare is exact. The read-queue compare uses a 16-bit fold
+of the line address (the low 16 bits exclusive-or the upper 14), because
+only a write uses it, to wait for older reads of its line. A false match
+delays that write and is otherwise harmless.
 
 4.3 Ordering and forwarding
 ---------------------------
@@ -182,15 +208,15 @@ at most one such write. A read that finds it is handled as follows.
 Newest write of the line                  Read
 ========================================  ==========================================================
 none                                      issued normally
-queued, strobes cover the bytes read      answered from the write RAM, no DRAM access
+queued, strobes cover the bytes read      answered from the write store, no DRAM access
 (bytes 0 to 31 narrow, 0 to 63 full)
 queued, strobes do not cover              waits for the write's BRESP, and the write becomes urgent
-queued ``age_max`` cycles, strobes cover  waits for the write's BRESP
+queued and aged, strobes cover            waits for the write's BRESP
 already issued                            waits for the write's BRESP
 ========================================  ==========================================================
 
-An old write takes no further forwarded reads, so that a stream of reads
-to its line cannot hold it back. Forwarded reads take the write RAM in
+An aged write takes no further forwarded reads, so that a stream of reads
+to its line cannot hold it back. Forwarded reads take the write store in
 round-robin order of their entries.
 
 Coverage is tracked per 32-byte half. After a merge it is the union of the
@@ -203,16 +229,23 @@ only its counter to reach zero. An urgent write makes the older write it
 waits for urgent too. A write with a forwarded read pending is not issued
 until that read has taken its data.
 
-A host write merges into the newest write of its line when that write is a
-host write that is still queued, not urgent, has no forwarded read pending,
-and no read of the line is queued after it. The newer bytes replace the
-older ones by strobes, and the entry takes the newer tag, context and
-priority. The merged write's entry and its credit are returned at once, and
-the older tag gets no ``msch_wr`` response. Writes from ``svr_mdc`` never
-merge and are never merged into. A merge holds the host write RAM read port
-in its E2 cycle. When that kept a launch or a forward off the port, the
-next host write does not merge and takes an entry of its own, so a stream
-of merging writes cannot hold the port.
+Only host writes merge (lane ``ldec``, tag source ``SrcHostWr``). A host
+write merges into the newest write of its line when that write is a host
+write that is still queued, not urgent, has no forwarded read pending, no
+read of the line is queued after it, and the merged-response FIFO has room.
+The newer bytes replace the older ones by strobes, and the entry takes the
+newer tag, context and priority. The older write is answered at the merge:
+its tag and context enter a 4-entry FIFO and leave on ``msch_wr`` with
+``RespOkay`` in the next cycle without a BRESP, at the earliest 2 cycles
+after the merge. Its bytes are then held by the newer write, so a later
+read of the line sees them, and a BRESP error of the merged write is
+reported with the newer tag only. The merging write's own entry and its
+credit are returned at once, and the merged entry's credit returns at its
+BRESP, so every host write returns exactly one credit and gets exactly one
+response. A merge holds the host store's read port in its E2 cycle. When
+that kept a launch or a forward off the port, the next host write does not
+merge and takes an entry of its own, so a stream of merging writes cannot
+hold the port.
 
 4.4 Selection
 -------------
@@ -228,30 +261,53 @@ following table lists the levels from highest to lowest.
 Level  Entries
 =====  ======================================================================
 0      urgent writes
-1      entries that have waited ``age_max`` cycles since commit
-2      ``PrioShare`` hitting the last row issued to their bank
-3      ``PrioShare``
-4      ``PrioExcess`` hitting the last row issued to their bank
-5      ``PrioExcess``
-6      ``PrioBg`` hitting the last row issued to their bank
-7      ``PrioBg``
+1      ``PrioShare`` hitting the last row issued to their bank
+2      ``PrioShare``
+3      ``PrioExcess`` hitting the last row issued to their bank
+4      ``PrioExcess``
+5      ``PrioBg`` hitting the last row issued to their bank
+6      ``PrioBg``
 =====  ======================================================================
 
-After ``run_max`` launches in a row to one row of a bank, the other rows of
-that bank count as hits instead, until one of them is launched. The cap
-reaches the select three launches late, so a run is up to ``run_max`` + 3
-long while other rows of the bank are waiting. Bank and row are the fields
-at ``bank_lsb`` (5 bits) and ``row_lsb`` (``row_bits`` bits) of the DRAM
-byte address.
+An entry is aged ``age_max`` cycles after its commit. Each client has a FIFO
+of its aged entries per queue. With ``age_max`` held, a client commits at
+most one entry per cycle, so its entries age one per cycle and enter its
+FIFO in commit order. The oldest head among the client FIFOs moves to an
+old slot, which offers it ahead of the select. The slot is refilled in the
+cycle its entry launches, so aged entries can launch back to back, oldest
+first. An aged entry may still launch through the select, and it is then
+dropped from its FIFO. ``age_max`` must be written only while the queues
+are empty, because a change under traffic can age several entries of one
+client in one cycle, and those enter the FIFO lowest entry first.
 
-One command is launched per cycle, in this order: an urgent write, an old
-read, an old write, a write while draining, a read, and a write when no
-read is waiting. Draining starts when the queued (not yet issued) writes
-reach ``wq_high`` and stops when they fall to ``wq_low``. While draining,
-a read other than an old one is launched only in a cycle where no write
-can be. A stream of reads issues one read per cycle, and a drain issues
-one write per cycle. Each W beat is offered in launch order as soon as its
-data is read, and it never waits for AWREADY.
+The two beats of a compressed-tier line arrive as consecutive ``ldec``
+reads whose context has ``two_beat`` set, the second with ``second`` set.
+The second beat is linked to its first in E2 and is not eligible until the
+first launches. It is then offered ahead of every other candidate in the
+next cycle, so the beats issue in consecutive cycles unless the AR channel
+stalls, a forwarded line blocks reads, or the run cap holds the second. A
+second beat that arrives later than the cycle after its first, or whose
+first is forwarded, is scheduled as an ordinary read.
+
+A run is counted per bank over consecutive launches to one row. When a
+launch brings a run to ``run_max``, the other rows of that bank count as
+hits and the capped row as a miss. This reaches the select three cycles
+later, so in the two cycles after such a launch a launch to the capped row
+is held back. A run therefore goes past ``run_max`` only when no other row
+of its bank has an eligible entry at the same or a higher level, or when an
+aged entry extends it. Bank and row are the fields at ``bank_lsb`` (5 bits)
+and ``row_lsb`` (``row_bits`` bits) of the DRAM byte address.
+
+One command is launched per cycle, in this order: the second beat of a
+two-beat line, an urgent write, an aged read, an aged write, a write while
+draining, a read, and a write when no read is waiting. Draining starts when
+the queued (not yet issued) writes reach ``wq_high`` and stops when they
+fall to ``wq_low``. While draining, a read other than an aged one is
+launched only in a cycle where no write can be. A stream of reads issues
+one read per cycle, and a drain issues one write per cycle. Each W beat is
+offered in launch order as soon as its data is read, and it never waits for
+AWREADY. ``msch_csr_beat`` reports every launched command with its write
+flag, size, partition and priority (``msch_csr_beat_prio_o``).
 
 4.5 Returns and credits
 -----------------------
@@ -259,25 +315,30 @@ data is read, and it never waits for AWREADY.
 R and B are always accepted. A read return appears on ``msch_rd`` 2 cycles
 after its R beat and a write response on ``msch_wr`` 2 cycles after its B.
 A forwarded line takes a cycle in which no R beat returns. If it waits 8
-cycles, reads stop issuing until it has left. A host write credit returns
-on ``msch_hif_wcredit`` 3 cycles after the BRESP that frees the entry, or
-4 cycles after the handshake of a write that merged. Credits of one cycle
-are counted per partition and sent one per cycle. ``msch_csr_beat`` reports
-every launched command.
+cycles, reads stop issuing until it has left. The response of a merged
+write takes a cycle in which no B returns. A host write credit returns on
+``msch_hif_wcredit`` 3 cycles after the BRESP that frees the entry, or 4
+cycles after the handshake of a write that merged. Credits of one cycle are
+counted per partition and sent one per cycle.
 
 4.6 Completion bound
 --------------------
 
-Let *k* be the number of cycles per command that the memory port accepts
-and *D* the memory's answer time, latency plus bank conflict plus 128
-cycles of return queueing. A request becomes old ``age_max`` cycles after
-commit. An old entry is served lowest index first among at most 191 other
-entries, which can become old again only ``age_max`` cycles after they
-issue, so for ``age_max`` of at least 192 a request that meets no earlier
-request to its line completes within T = ``age_max`` + 192·*k* + *D* + 32
-cycles of its handshake. A request that finds *n* earlier requests to its
-line still open completes within (*n* + 1)·T. The unit testbench checks
-this bound on every response.
+Let *k* be the number of cycles per command that the memory port accepts,
+counting the cycles lost to run-cap holds, and *D* the memory's answer
+time, latency plus bank conflict plus 128 cycles of return queueing. An
+entry is aged ``age_max`` cycles after its commit, which is 2 cycles after
+its handshake, and reaches the old slot behind every older aged entry.
+Aged entries wait only for older entries, which are aged before them, so
+the oldest aged entry can always launch. Ahead of an aged entry launch at
+most the older aged entries and the urgent writes and second beats that
+go before them, all among the 191 other entries held at once. A request
+committed after it can age only ``age_max`` cycles later, so for
+``age_max`` of at least 192·*k* a request that meets no earlier request to
+its line completes within T = ``age_max`` + 192·*k* + *D* + 32 cycles of
+its handshake. A request that finds *n* earlier requests to its line still
+open completes within (*n* + 1)·T. The unit testbench checks this bound on
+every response of every test.
 
 5 Descriptor Cache
 ==================
@@ -449,7 +510,8 @@ Code          When                                  Address
 ErrDescFill   failed fill, at its install           descriptor DRAM address
 ErrDescWb     failed write-back, first hit stage    descriptor DRAM address
 ErrHostWr     host write error, when handled        DRAM address of
-                                                    ``desc_line`` in the context
+                                                    ``desc_line``, and partition
+                                                    and region of the context
 ErrCmd        page clear given up                   descriptor DRAM address
 ============  ====================================  ===========================
 

@@ -92,6 +92,7 @@ module svr_msch_rdq
   logic          [RdqDepth-1:0]             claim_any;
   logic          [RdqDepth-1:0]             aged_set;
   logic                                     pair_valid_q;
+  logic                                     link_set;
   logic          [  RdIdxW-1:0]             pair_idx_q;
 
   always_comb begin
@@ -102,6 +103,9 @@ module svr_msch_rdq
     launch_vec[cand_idx_o]  = launch_i;
     fwd_take_vec[fwd_idx_o] = fwd_take_i && fwd_valid_o;
   end
+
+  assign link_set = cmt_i[ClientHost].valid && cmt_i[ClientHost].link
+      && !fwd_q[cmt_i[ClientHost].link_idx];
 
   always_comb begin
     claim_any = '0;
@@ -216,35 +220,40 @@ module svr_msch_rdq
         end
       end
 
-      // new entries
+      // new entries, each written only by the lane that owns it
       for (int c = 0; c < NumClient; c++) begin
-        if (cmt_i[c].valid) begin
-          valid_q[cmt_i[c].idx]  <= 1'b1;
-          issued_q[cmt_i[c].idx] <= 1'b0;
-          wait_q[cmt_i[c].idx]   <= cmt_i[c].wait_wr;
-          fwd_q[cmt_i[c].idx]    <= cmt_i[c].fwd;
-          widx_q[cmt_i[c].idx]   <= cmt_i[c].wr_idx;
-          age_q[cmt_i[c].idx]    <= '0;
-          old_q[cmt_i[c].idx]    <= 1'b0;
-          aged_q[cmt_i[c].idx]   <= 1'b0;
-          link_q[cmt_i[c].idx]   <= 1'b0;
-          follow_q[cmt_i[c].idx] <= 1'b0;
-          ent_q[cmt_i[c].idx]    <= cmt_i[c].ent;
-          blk_q[cmt_i[c].idx]    <= claim_any[cmt_i[c].idx];
+        for (int i = RdBase[c]; i < RdBase[c] + RdSize[c]; i++) begin
+          if (cmt_i[c].valid && cmt_i[c].idx == RdIdxW'(i)) begin
+            valid_q[i]  <= 1'b1;
+            issued_q[i] <= 1'b0;
+            wait_q[i]   <= cmt_i[c].wait_wr;
+            fwd_q[i]    <= cmt_i[c].fwd;
+            widx_q[i]   <= cmt_i[c].wr_idx;
+            age_q[i]    <= '0;
+            old_q[i]    <= 1'b0;
+            aged_q[i]   <= 1'b0;
+            link_q[i]   <= 1'b0;
+            follow_q[i] <= 1'b0;
+            ent_q[i]    <= cmt_i[c].ent;
+            blk_q[i]    <= claim_any[i];
+          end
         end
       end
 
       // The second beat of a two-beat line waits for the launch of its first,
       // which offers it ahead of the select in the next cycle. A first beat
       // that takes its data from a queued write does not hold its second.
-      if (cmt_i[ClientHost].valid && cmt_i[ClientHost].link && !fwd_q[cmt_i[ClientHost].link_idx])
-      begin
-        link_q[cmt_i[ClientHost].link_idx]     <= 1'b1;
-        link_idx_q[cmt_i[ClientHost].link_idx] <= cmt_i[ClientHost].idx;
-        follow_q[cmt_i[ClientHost].idx]        <= 1'b1;
-      end
-      if (launch_i && link_q[cand_idx_o]) begin
-        follow_q[link_idx_q[cand_idx_o]] <= 1'b0;
+      for (int i = 0; i < RdqHostMax; i++) begin
+        if (link_set && cmt_i[ClientHost].link_idx == RdIdxW'(i)) begin
+          link_q[i]     <= 1'b1;
+          link_idx_q[i] <= cmt_i[ClientHost].idx;
+        end
+        if (link_set && cmt_i[ClientHost].idx == RdIdxW'(i)) begin
+          follow_q[i] <= 1'b1;
+        end
+        if (launch_i && link_q[cand_idx_o] && link_idx_q[cand_idx_o] == RdIdxW'(i)) begin
+          follow_q[i] <= 1'b0;
+        end
       end
     end
   end

@@ -273,43 +273,49 @@ module svr_msch_wrq
       end
 
       // host data store done, exact coverage known
-      if (e3_valid_q) begin
-        busy_q[e3_idx_q]   <= 1'b0;
-        cov_lo_q[e3_idx_q] <= e3_cov_lo;
-        cov_hi_q[e3_idx_q] <= e3_cov_hi;
+      for (int i = 0; i < WrqHostMax; i++) begin
+        if (e3_valid_q && e3_idx_q == WrIdxW'(i)) begin
+          busy_q[i]   <= 1'b0;
+          cov_lo_q[i] <= e3_cov_lo;
+          cov_hi_q[i] <= e3_cov_hi;
+        end
       end
 
-      // commits
+      // commits, each written only by the lane that owns the entry
       for (int c = 0; c < NumClient; c++) begin
-        if (cmt_i[c].valid && cmt_i[c].merge) begin
-          ent_q[cmt_i[c].idx].narrow <= ent_q[cmt_i[c].idx].narrow && cmt_i[c].ent.narrow;
-          ent_q[cmt_i[c].idx].prio <= cmt_i[c].ent.prio;
-          meta_q[cmt_i[c].idx] <= cmt_i[c].meta;
-          busy_q[cmt_i[c].idx] <= 1'b1;
-          // coverage of the halves either write filled alone, until the
-          // merged strobes are known
-          cov_lo_q[cmt_i[c].idx] <= cmt_i[c].cov_lo
-              || (e3_valid_q && e3_idx_q == cmt_i[c].idx ? e3_cov_lo : cov_lo_q[cmt_i[c].idx]);
-          cov_hi_q[cmt_i[c].idx] <= cmt_i[c].cov_hi
-              || (e3_valid_q && e3_idx_q == cmt_i[c].idx ? e3_cov_hi : cov_hi_q[cmt_i[c].idx]);
-        end else if (cmt_i[c].valid) begin
-          valid_q[cmt_i[c].idx]   <= 1'b1;
-          issued_q[cmt_i[c].idx]  <= 1'b0;
-          host_q[cmt_i[c].idx]    <= cmt_i[c].host;
-          newest_q[cmt_i[c].idx]  <= 1'b1;
-          waw_q[cmt_i[c].idx]     <= cmt_i[c].wait_wr;
-          waw_idx_q[cmt_i[c].idx] <= cmt_i[c].wait_idx;
-          urgent_q[cmt_i[c].idx]  <= 1'b0;
-          // only the host lane stores its line after the commit
-          busy_q[cmt_i[c].idx]    <= c == ClientHost;
-          cov_lo_q[cmt_i[c].idx]  <= cmt_i[c].cov_lo;
-          cov_hi_q[cmt_i[c].idx]  <= cmt_i[c].cov_hi;
-          rd_cnt_q[cmt_i[c].idx]  <= cmt_i[c].rd_cnt;
-          age_q[cmt_i[c].idx]     <= '0;
-          old_q[cmt_i[c].idx]     <= 1'b0;
-          aged_q[cmt_i[c].idx]    <= 1'b0;
-          ent_q[cmt_i[c].idx]     <= cmt_i[c].ent;
-          meta_q[cmt_i[c].idx]    <= cmt_i[c].meta;
+        for (int i = WrBase[c]; i < WrBase[c] + WrSize[c]; i++) begin
+          if (cmt_i[c].valid && cmt_i[c].idx == WrIdxW'(i)) begin
+            if (cmt_i[c].merge) begin
+              ent_q[i].narrow <= ent_q[i].narrow && cmt_i[c].ent.narrow;
+              ent_q[i].prio   <= cmt_i[c].ent.prio;
+              meta_q[i]       <= cmt_i[c].meta;
+              busy_q[i]       <= 1'b1;
+              // coverage of the halves either write filled alone, until the
+              // merged strobes are known
+              cov_lo_q[i] <= cmt_i[c].cov_lo
+                  || (e3_valid_q && e3_idx_q == WrIdxW'(i) ? e3_cov_lo : cov_lo_q[i]);
+              cov_hi_q[i] <= cmt_i[c].cov_hi
+                  || (e3_valid_q && e3_idx_q == WrIdxW'(i) ? e3_cov_hi : cov_hi_q[i]);
+            end else begin
+              valid_q[i]   <= 1'b1;
+              issued_q[i]  <= 1'b0;
+              host_q[i]    <= cmt_i[c].host;
+              newest_q[i]  <= 1'b1;
+              waw_q[i]     <= cmt_i[c].wait_wr;
+              waw_idx_q[i] <= cmt_i[c].wait_idx;
+              urgent_q[i]  <= 1'b0;
+              // only the host lane stores its line after the commit
+              busy_q[i]    <= c == ClientHost;
+              cov_lo_q[i]  <= cmt_i[c].cov_lo;
+              cov_hi_q[i]  <= cmt_i[c].cov_hi;
+              rd_cnt_q[i]  <= cmt_i[c].rd_cnt;
+              age_q[i]     <= '0;
+              old_q[i]     <= 1'b0;
+              aged_q[i]    <= 1'b0;
+              ent_q[i]     <= cmt_i[c].ent;
+              meta_q[i]    <= cmt_i[c].meta;
+            end
+          end
         end
       end
 
