@@ -218,9 +218,8 @@ write-back errors                  offered to the hit stage round robin from the
                                    not hold back the others
 =================================  ================================================================
 
-The error log of a host write error carries no partition or region,
-because ``svr_wrctx_t`` holds only the descriptor line. The owner could be
-read from a tiered descriptor, but the region cannot be recovered.
+A host write error is queued with the partition and region of its write
+context and logged with them, whether its poison is applied or dropped.
 
 6.7 Update rate
 ---------------
@@ -238,13 +237,14 @@ Write stream                            Operations per cycle    Asserted
 ======================================  ======================  =========
 2,000 writes to one page                1.000                   ≥ 0.99
 2,000 writes over 8 pages               1.000                   ≥ 0.99
-2,000 writes over 256 random pages      RANDOM_RATE             ≥ 0.95
-2,000 writes over 32 pages of one bank  BANK_RATE               ≥ 0.69
+2,000 writes over 512 random pages      1.000                   ≥ 0.99
+2,000 writes over 32 pages of one bank  0.702                   ≥ 0.69
 2,000 reads over 64 cached pages        1.000                   \-
 ======================================  ======================  =========
 
-A write to a descriptor that is not in the buffer reads its bank and later
-drains to it. When every such write falls in one bank, the one-port bank
+The 512 random pages fill sets 64 to 127, so they lie in every way and
+every bank. A write to a descriptor that is not in the buffer reads its
+bank and later drains to it. When every such write falls in one bank, the one-port bank
 must serve a read and a write per write, so the stream cannot pass 0.5 per
 cycle once the buffer has filled, and the 32-page figure holds only because
 half of the pages stay in the 16 entries.
