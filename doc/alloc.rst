@@ -296,8 +296,9 @@ The environment frees only entries it holds, pushes each entry once, takes
 only valid offers and keeps the configuration constant with *R* + *H* ≤ *Q*.
 It asserts that every handed-out entry was pushed and is not held, that no
 entry is handed out twice in a cycle, conservation, and use within quota.
-The check is bounded (``abc bmc3``) at depth 15, and at depth 14 with two
-engines and 4-bit entries. Reset and the first recomputation take 8 of
+The check is bounded (``abc bmc3``) at depth 15 (40 seconds), at depth 17
+in the ``bmc_deep`` task (about 20 minutes), and at depth 14 with two
+engines and 4-bit entries (``bmc_full``). Reset and the first recomputation take 8 of
 these cycles, so the bounded check covers pushes, allocations, takes, frees,
 rebalancer moves and refreshes, but no line transfer completes within it;
 fills, spills and stack errors are covered by the simulation tests and the

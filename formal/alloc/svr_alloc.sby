@@ -7,12 +7,14 @@ bmc         bmc3   rtl    small
 fault_top   bmc3   faulty small
 prove       pdr    rtl    small
 bmc_full    bmc3   rtl    full
+bmc_deep    bmc3   rtl    small deep
 
 [options]
 bmc3: mode bmc
 pdr: mode prove
 full: depth 14
 small: depth 15
+deep: depth 17
 faulty: expect fail
 
 [engines]
