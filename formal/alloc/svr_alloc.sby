@@ -7,14 +7,15 @@ bmc         bmc3   rtl    small
 fault_top   bmc3   faulty small
 prove       pdr    rtl    small
 bmc_full    bmc3   rtl    full
-bmc_deep    bmc3   rtl    small deep
+bmc_deep    bmc3   rtl    small
 
 [options]
 bmc3: mode bmc
 pdr: mode prove
-full: depth 14
-small: depth 15
-deep: depth 17
+bmc: depth 15
+fault_top: depth 15
+bmc_deep: depth 17
+bmc_full: depth 14
 faulty: expect fail
 
 [engines]
