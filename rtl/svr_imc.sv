@@ -110,11 +110,16 @@ module svr_imc
   // Interconnect
   // ==========================================================================
   // configuration
-  svr_region_t   [NumRegion-1:0] csr_region;
-  logic          [NumRegion-1:0] csr_hif_region_hold;
-  logic          [NumRegion-1:0] hif_csr_region_busy;
-  svr_part_cfg_t [NumPart-1:0]   csr_part;
-  svr_msch_cfg_t                 csr_msch_cfg;
+  svr_region_t    [NumRegion-1:0] csr_region;
+  logic           [NumRegion-1:0] csr_hif_region_hold;
+  logic           [NumRegion-1:0] hif_csr_region_busy;
+  logic           [NumRegion-1:0] tier_csr_busy;
+  logic           [NumRegion-1:0] rpk_csr_busy;
+  svr_part_cfg_t  [NumPart-1:0]   csr_part;
+  svr_part_pool_t [NumPart-1:0]   csr_part_pool;
+  svr_part_tok_t  [NumPart-1:0]   csr_part_tok;
+  svr_pool_cfg_t                  csr_pool;
+  svr_msch_cfg_t                  csr_msch_cfg;
 
   // descriptor walk and page clear
   logic                  csr_mdc_walk_req;
@@ -125,11 +130,17 @@ module svr_imc
   logic                  csr_mdc_clear_valid;
   logic                  csr_mdc_clear_ready;
   logic [MemLineW-1:0]   csr_mdc_clear_line;
+  svr_mode_e             csr_mdc_clear_mode;
   logic                  mdc_csr_clear_done;
+  logic                  mdc_csr_clear_fail;
 
   // regulator
   logic      [NumPart-1:0] qos_hif_allow;
   svr_prio_e [NumPart-1:0] qos_hif_prio;
+  logic      [NumPart-1:0] hif_qos_want;
+  logic      [NumPart-1:0] qos_eng_bg_ok;
+  logic      [NumEng-1:0]  eng_qos_start_valid;
+  logic      [NumEng-1:0][PartW-1:0] eng_qos_start_part;
 
   // dispatch events
   logic                  hif_disp_valid;
@@ -158,6 +169,61 @@ module svr_imc
   svr_nack_t             mdc_hif_nack;
   logic                  mdc_hif_wake;
 
+  // copy engines and the sweep into svr_mdc
+  logic      [NumEng-1:0] eng_mdc_valid;
+  logic      [NumEng-1:0] eng_mdc_ready;
+  svr_eop_t  [NumEng-1:0] eng_mdc_op;
+  svr_desc_t [NumEng-1:0] eng_mdc_stage;
+  logic                   mdc_eng_rsp_valid;
+  svr_ersp_t              mdc_eng_rsp;
+  logic                   ldec_eng_rd_valid;
+  svr_crd_t               ldec_eng_rd;
+  logic                   ldec_eng_mark_valid;
+  logic [EngW-1:0]        ldec_eng_mark;
+  logic      [NumEng-1:0] eng_hif_fence_req;
+  logic      [NumEng-1:0] hif_eng_fence_done;
+
+  // modify-slot requests to the tiering units
+  logic                   mdc_tier_append_valid;
+  svr_pgref_t             mdc_tier_append;
+  logic [NumPart-1:0]     tier_mdc_append_ok;
+  logic                   mdc_tier_promote_valid;
+  svr_pgref_t             mdc_tier_promote;
+  logic [NumPart-1:0]     mdc_tier_force;
+  logic [NumPart-1:0]     tier_mdc_lapfail;
+  logic                   mdc_rpk_req_valid;
+  svr_pgref_t             mdc_rpk_req;
+  logic [NumPart-1:0]     rpk_mdc_capfail;
+
+  // allocator
+  logic [NumPart-1:0]                  alloc_mdc_frame_valid;
+  logic [NumPart-1:0][ChunkPtrW-1:0]   alloc_mdc_frame;
+  logic                                mdc_alloc_frame_take;
+  logic [PartW-1:0]                    mdc_alloc_frame_part;
+  logic      [NumEng-1:0]              eng_alloc_req_valid;
+  logic      [NumEng-1:0]              eng_alloc_req_ready;
+  svr_areq_t [NumEng-1:0]              eng_alloc_req;
+  logic      [NumEng-1:0]              alloc_eng_rsp_valid;
+  svr_arsp_t [NumEng-1:0]              alloc_eng_rsp;
+  logic      [NumFreeSrc-1:0]          free_valid;
+  logic      [NumFreeSrc-1:0]          free_ready;
+  svr_free_t [NumFreeSrc-1:0]          free;
+  logic                                alloc_hif_wake;
+  logic [NumPart-1:0]                  alloc_tier_freed;
+  logic [NumPart-1:0][FrameCntW-1:0]   alloc_used_frames;
+  logic [NumPart-1:0][PoolCntW-1:0]    alloc_used_chunks;
+  logic                                csr_alloc_push_valid;
+  logic                                csr_alloc_push_ready;
+  svr_push_t                           csr_alloc_push;
+  logic                                alloc_csr_push_done;
+  logic                                csr_alloc_sync_req;
+  logic                                alloc_csr_sync_done;
+  logic [FrameCntW-1:0]                alloc_csr_frame_avail;
+  logic [PoolCntW-1:0]                 alloc_csr_chunk_avail;
+  logic [StackW-1:0]                   csr_alloc_sel;
+  logic [PoolCntW-1:0]                 alloc_csr_count;
+  logic [PoolCntW-1:0]                 alloc_csr_lost;
+
   // downstream requests
   logic                  ldec_msch_valid;
   logic                  ldec_msch_ready;
@@ -167,6 +233,18 @@ module svr_imc
   logic                  mdc_msch_ready;
   svr_dreq_t             mdc_msch_req;
   svr_wdata_t            mdc_msch_wdata;
+  logic                  alloc_msch_valid;
+  logic                  alloc_msch_ready;
+  svr_dreq_t             alloc_msch_req;
+  svr_wdata_t            alloc_msch_wdata;
+  logic                  tier_msch_valid;
+  logic                  tier_msch_ready;
+  svr_dreq_t             tier_msch_req;
+  svr_wdata_t            tier_msch_wdata;
+  logic                  rpk_msch_valid;
+  logic                  rpk_msch_ready;
+  svr_dreq_t             rpk_msch_req;
+  svr_wdata_t            rpk_msch_wdata;
 
   // downstream responses, broadcast by source tag
   logic                  msch_rd_valid;
@@ -179,6 +257,7 @@ module svr_imc
   logic                  msch_csr_beat_write;
   logic                  msch_csr_beat_narrow;
   logic [PartW-1:0]      msch_csr_beat_part;
+  svr_prio_e             msch_csr_beat_prio;
 
   // completions to svr_hif
   logic                  ldec_hif_rd_valid;
@@ -186,19 +265,9 @@ module svr_imc
   logic                  ldec_hif_wr_valid;
   svr_hwr_t              ldec_hif_wr;
 
-  // read fence, used by the allocator's deferred frees
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                  hif_fence_done;  // no allocator in this release
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // error reports
   logic     [NumErrSrc-1:0] err_valid;
   svr_err_t [NumErrSrc-1:0] err;
-
-  // The regulator grants every partition at in-share priority until svr_qos
-  // takes these inputs over.
-  assign qos_hif_allow = '1;
-  assign qos_hif_prio  = {NumPart{PrioShare}};
 
   // ==========================================================================
   // Host port
@@ -267,10 +336,31 @@ module svr_imc
     .ldec_hif_wr_i            (ldec_hif_wr),
     .msch_hif_wcredit_valid_i (msch_hif_wcredit_valid),
     .msch_hif_wcredit_part_i  (msch_hif_wcredit_part),
-    .fence_req_i              (1'b0),
-    .fence_done_o             (hif_fence_done),
+    .alloc_hif_wake_i         (alloc_hif_wake),
+    .eng_hif_fence_req_i      (eng_hif_fence_req),
+    .hif_eng_fence_done_o     (hif_eng_fence_done),
+    .hif_qos_want_o           (hif_qos_want),
     .hif_csr_err_valid_o      (err_valid[ErrSrcHif]),
     .hif_csr_err_o            (err[ErrSrcHif])
+  );
+
+  // ==========================================================================
+  // Regulator
+  // ==========================================================================
+  svr_qos u_qos (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_n),
+    .csr_qos_part_i        (csr_part),
+    .csr_qos_tok_i         (csr_part_tok),
+    .hif_disp_valid_i      (hif_disp_valid),
+    .hif_disp_op_i         (hif_disp_op),
+    .hif_disp_part_i       (hif_disp_part),
+    .hif_qos_want_i        (hif_qos_want),
+    .qos_hif_allow_o       (qos_hif_allow),
+    .qos_hif_prio_o        (qos_hif_prio),
+    .eng_qos_start_valid_i (eng_qos_start_valid),
+    .eng_qos_start_part_i  (eng_qos_start_part),
+    .qos_eng_bg_ok_o       (qos_eng_bg_ok)
   );
 
   // ==========================================================================
@@ -295,37 +385,63 @@ module svr_imc
   // Descriptor cache with placement
   // ==========================================================================
   svr_mdc u_mdc (
-    .clk_i                 (clk_i),
-    .rst_ni                (rst_n),
-    .lcmp_mdc_valid_i      (lcmp_mdc_valid),
-    .lcmp_mdc_ready_o      (lcmp_mdc_ready),
-    .lcmp_mdc_op_i         (lcmp_mdc_op),
-    .mdc_ldec_valid_o      (mdc_ldec_valid),
-    .mdc_ldec_ready_i      (mdc_ldec_ready),
-    .mdc_ldec_op_o         (mdc_ldec_op),
-    .mdc_hif_nack_valid_o  (mdc_hif_nack_valid),
-    .mdc_hif_nack_o        (mdc_hif_nack),
-    .mdc_hif_wake_o        (mdc_hif_wake),
-    .mdc_msch_valid_o      (mdc_msch_valid),
-    .mdc_msch_ready_i      (mdc_msch_ready),
-    .mdc_msch_req_o        (mdc_msch_req),
-    .mdc_msch_wdata_o      (mdc_msch_wdata),
-    .msch_rd_valid_i       (msch_rd_valid),
-    .msch_rd_i             (msch_rd),
-    .msch_wr_valid_i       (msch_wr_valid),
-    .msch_wr_i             (msch_wr),
-    .csr_mdc_part_i        (csr_part),
-    .csr_mdc_walk_req_i    (csr_mdc_walk_req),
-    .csr_mdc_walk_inval_i  (csr_mdc_walk_inval),
-    .csr_mdc_walk_lo_i     (csr_mdc_walk_lo),
-    .csr_mdc_walk_hi_i     (csr_mdc_walk_hi),
-    .mdc_csr_walk_done_o   (mdc_csr_walk_done),
-    .csr_mdc_clear_valid_i (csr_mdc_clear_valid),
-    .csr_mdc_clear_ready_o (csr_mdc_clear_ready),
-    .csr_mdc_clear_line_i  (csr_mdc_clear_line),
-    .mdc_csr_clear_done_o  (mdc_csr_clear_done),
-    .mdc_csr_err_valid_o   (err_valid[ErrSrcMdc]),
-    .mdc_csr_err_o         (err[ErrSrcMdc])
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_n),
+    .lcmp_mdc_valid_i         (lcmp_mdc_valid),
+    .lcmp_mdc_ready_o         (lcmp_mdc_ready),
+    .lcmp_mdc_op_i            (lcmp_mdc_op),
+    .mdc_ldec_valid_o         (mdc_ldec_valid),
+    .mdc_ldec_ready_i         (mdc_ldec_ready),
+    .mdc_ldec_op_o            (mdc_ldec_op),
+    .mdc_hif_nack_valid_o     (mdc_hif_nack_valid),
+    .mdc_hif_nack_o           (mdc_hif_nack),
+    .mdc_hif_wake_o           (mdc_hif_wake),
+    .mdc_msch_valid_o         (mdc_msch_valid),
+    .mdc_msch_ready_i         (mdc_msch_ready),
+    .mdc_msch_req_o           (mdc_msch_req),
+    .mdc_msch_wdata_o         (mdc_msch_wdata),
+    .msch_rd_valid_i          (msch_rd_valid),
+    .msch_rd_i                (msch_rd),
+    .msch_wr_valid_i          (msch_wr_valid),
+    .msch_wr_i                (msch_wr),
+    .eng_mdc_valid_i          (eng_mdc_valid),
+    .eng_mdc_ready_o          (eng_mdc_ready),
+    .eng_mdc_op_i             (eng_mdc_op),
+    .eng_mdc_stage_i          (eng_mdc_stage),
+    .mdc_eng_rsp_valid_o      (mdc_eng_rsp_valid),
+    .mdc_eng_rsp_o            (mdc_eng_rsp),
+    .alloc_mdc_frame_valid_i  (alloc_mdc_frame_valid),
+    .alloc_mdc_frame_i        (alloc_mdc_frame),
+    .mdc_alloc_frame_take_o   (mdc_alloc_frame_take),
+    .mdc_alloc_frame_part_o   (mdc_alloc_frame_part),
+    .mdc_alloc_free_valid_o   (free_valid[FreeSrcMdc]),
+    .mdc_alloc_free_ready_i   (free_ready[FreeSrcMdc]),
+    .mdc_alloc_free_o         (free[FreeSrcMdc]),
+    .mdc_tier_append_valid_o  (mdc_tier_append_valid),
+    .mdc_tier_append_o        (mdc_tier_append),
+    .tier_mdc_append_ok_i     (tier_mdc_append_ok),
+    .mdc_tier_promote_valid_o (mdc_tier_promote_valid),
+    .mdc_tier_promote_o       (mdc_tier_promote),
+    .mdc_tier_force_o         (mdc_tier_force),
+    .tier_mdc_lapfail_i       (tier_mdc_lapfail),
+    .mdc_rpk_req_valid_o      (mdc_rpk_req_valid),
+    .mdc_rpk_req_o            (mdc_rpk_req),
+    .rpk_mdc_capfail_i        (rpk_mdc_capfail),
+    .csr_mdc_part_i           (csr_part),
+    .csr_mdc_pool_i           (csr_pool),
+    .csr_mdc_walk_req_i       (csr_mdc_walk_req),
+    .csr_mdc_walk_inval_i     (csr_mdc_walk_inval),
+    .csr_mdc_walk_lo_i        (csr_mdc_walk_lo),
+    .csr_mdc_walk_hi_i        (csr_mdc_walk_hi),
+    .mdc_csr_walk_done_o      (mdc_csr_walk_done),
+    .csr_mdc_clear_valid_i    (csr_mdc_clear_valid),
+    .csr_mdc_clear_ready_o    (csr_mdc_clear_ready),
+    .csr_mdc_clear_line_i     (csr_mdc_clear_line),
+    .csr_mdc_clear_mode_i     (csr_mdc_clear_mode),
+    .mdc_csr_clear_done_o     (mdc_csr_clear_done),
+    .mdc_csr_clear_fail_o     (mdc_csr_clear_fail),
+    .mdc_csr_err_valid_o      (err_valid[ErrSrcMdc]),
+    .mdc_csr_err_o            (err[ErrSrcMdc])
   );
 
   // ==========================================================================
@@ -350,8 +466,160 @@ module svr_imc
     .ldec_hif_rd_o           (ldec_hif_rd),
     .ldec_hif_wr_valid_o     (ldec_hif_wr_valid),
     .ldec_hif_wr_o           (ldec_hif_wr),
+    .ldec_eng_rd_valid_o     (ldec_eng_rd_valid),
+    .ldec_eng_rd_o           (ldec_eng_rd),
+    .ldec_eng_mark_valid_o   (ldec_eng_mark_valid),
+    .ldec_eng_mark_o         (ldec_eng_mark),
     .ldec_csr_err_valid_o    (err_valid[ErrSrcLdec]),
     .ldec_csr_err_o          (err[ErrSrcLdec])
+  );
+
+  // ==========================================================================
+  // Allocator
+  // ==========================================================================
+  svr_alloc u_alloc (
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_n),
+    .csr_alloc_pool_i        (csr_pool),
+    .csr_alloc_part_i        (csr_part_pool),
+    .csr_alloc_bank_lsb_i    (csr_msch_cfg.bank_lsb),
+    .alloc_mdc_frame_valid_o (alloc_mdc_frame_valid),
+    .alloc_mdc_frame_o       (alloc_mdc_frame),
+    .mdc_alloc_frame_take_i  (mdc_alloc_frame_take),
+    .mdc_alloc_frame_part_i  (mdc_alloc_frame_part),
+    .eng_alloc_req_valid_i   (eng_alloc_req_valid),
+    .eng_alloc_req_ready_o   (eng_alloc_req_ready),
+    .eng_alloc_req_i         (eng_alloc_req),
+    .alloc_eng_rsp_valid_o   (alloc_eng_rsp_valid),
+    .alloc_eng_rsp_o         (alloc_eng_rsp),
+    .free_valid_i            (free_valid),
+    .free_ready_o            (free_ready),
+    .free_i                  (free),
+    .alloc_hif_wake_o        (alloc_hif_wake),
+    .alloc_tier_freed_o      (alloc_tier_freed),
+    .alloc_used_frames_o     (alloc_used_frames),
+    .alloc_used_chunks_o     (alloc_used_chunks),
+    .csr_alloc_push_valid_i  (csr_alloc_push_valid),
+    .csr_alloc_push_ready_o  (csr_alloc_push_ready),
+    .csr_alloc_push_i        (csr_alloc_push),
+    .alloc_csr_push_done_o   (alloc_csr_push_done),
+    .csr_alloc_sync_req_i    (csr_alloc_sync_req),
+    .alloc_csr_sync_done_o   (alloc_csr_sync_done),
+    .alloc_csr_frame_avail_o (alloc_csr_frame_avail),
+    .alloc_csr_chunk_avail_o (alloc_csr_chunk_avail),
+    .csr_alloc_sel_i         (csr_alloc_sel),
+    .alloc_csr_count_o       (alloc_csr_count),
+    .alloc_csr_lost_o        (alloc_csr_lost),
+    .alloc_msch_valid_o      (alloc_msch_valid),
+    .alloc_msch_ready_i      (alloc_msch_ready),
+    .alloc_msch_req_o        (alloc_msch_req),
+    .alloc_msch_wdata_o      (alloc_msch_wdata),
+    .msch_rd_valid_i         (msch_rd_valid),
+    .msch_rd_i               (msch_rd),
+    .msch_wr_valid_i         (msch_wr_valid),
+    .msch_wr_i               (msch_wr),
+    .alloc_csr_err_valid_o   (err_valid[ErrSrcAlloc]),
+    .alloc_csr_err_o         (err[ErrSrcAlloc])
+  );
+
+  // ==========================================================================
+  // Tiering: promotion, sweep rings, demotion
+  // ==========================================================================
+  svr_tier u_tier (
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_n),
+    .csr_tier_region_i        (csr_region),
+    .csr_tier_pool_i          (csr_pool),
+    .csr_tier_part_i          (csr_part_pool),
+    .alloc_used_frames_i      (alloc_used_frames),
+    .alloc_tier_freed_i       (alloc_tier_freed),
+    .alloc_mdc_frame_valid_i  (alloc_mdc_frame_valid),
+    .mdc_tier_append_valid_i  (mdc_tier_append_valid),
+    .mdc_tier_append_i        (mdc_tier_append),
+    .tier_mdc_append_ok_o     (tier_mdc_append_ok),
+    .mdc_tier_promote_valid_i (mdc_tier_promote_valid),
+    .mdc_tier_promote_i       (mdc_tier_promote),
+    .mdc_tier_force_i         (mdc_tier_force),
+    .tier_mdc_lapfail_o       (tier_mdc_lapfail),
+    .tier_mdc_valid_o         (eng_mdc_valid[EngTier]),
+    .tier_mdc_ready_i         (eng_mdc_ready[EngTier]),
+    .tier_mdc_op_o            (eng_mdc_op[EngTier]),
+    .tier_mdc_stage_o         (eng_mdc_stage[EngTier]),
+    .mdc_eng_rsp_valid_i      (mdc_eng_rsp_valid),
+    .mdc_eng_rsp_i            (mdc_eng_rsp),
+    .ldec_eng_rd_valid_i      (ldec_eng_rd_valid),
+    .ldec_eng_rd_i            (ldec_eng_rd),
+    .ldec_eng_mark_valid_i    (ldec_eng_mark_valid),
+    .ldec_eng_mark_i          (ldec_eng_mark),
+    .tier_alloc_req_valid_o   (eng_alloc_req_valid[EngTier]),
+    .tier_alloc_req_ready_i   (eng_alloc_req_ready[EngTier]),
+    .tier_alloc_req_o         (eng_alloc_req[EngTier]),
+    .alloc_tier_rsp_valid_i   (alloc_eng_rsp_valid[EngTier]),
+    .alloc_tier_rsp_i         (alloc_eng_rsp[EngTier]),
+    .tier_alloc_free_valid_o  (free_valid[FreeSrcTier]),
+    .tier_alloc_free_ready_i  (free_ready[FreeSrcTier]),
+    .tier_alloc_free_o        (free[FreeSrcTier]),
+    .tier_hif_fence_req_o     (eng_hif_fence_req[EngTier]),
+    .hif_tier_fence_done_i    (hif_eng_fence_done[EngTier]),
+    .qos_tier_bg_ok_i         (qos_eng_bg_ok),
+    .tier_qos_start_valid_o   (eng_qos_start_valid[EngTier]),
+    .tier_qos_start_part_o    (eng_qos_start_part[EngTier]),
+    .tier_msch_valid_o        (tier_msch_valid),
+    .tier_msch_ready_i        (tier_msch_ready),
+    .tier_msch_req_o          (tier_msch_req),
+    .tier_msch_wdata_o        (tier_msch_wdata),
+    .msch_rd_valid_i          (msch_rd_valid),
+    .msch_rd_i                (msch_rd),
+    .msch_wr_valid_i          (msch_wr_valid),
+    .msch_wr_i                (msch_wr),
+    .tier_csr_err_valid_o     (err_valid[ErrSrcTier]),
+    .tier_csr_err_o           (err[ErrSrcTier]),
+    .tier_csr_busy_o          (tier_csr_busy)
+  );
+
+  // ==========================================================================
+  // Repack
+  // ==========================================================================
+  svr_rpk u_rpk (
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_n),
+    .csr_rpk_region_i       (csr_region),
+    .csr_rpk_part_i         (csr_part_pool),
+    .mdc_rpk_req_valid_i    (mdc_rpk_req_valid),
+    .mdc_rpk_req_i          (mdc_rpk_req),
+    .rpk_mdc_capfail_o      (rpk_mdc_capfail),
+    .rpk_mdc_valid_o        (eng_mdc_valid[EngRpk]),
+    .rpk_mdc_ready_i        (eng_mdc_ready[EngRpk]),
+    .rpk_mdc_op_o           (eng_mdc_op[EngRpk]),
+    .rpk_mdc_stage_o        (eng_mdc_stage[EngRpk]),
+    .mdc_eng_rsp_valid_i    (mdc_eng_rsp_valid),
+    .mdc_eng_rsp_i          (mdc_eng_rsp),
+    .ldec_eng_rd_valid_i    (ldec_eng_rd_valid),
+    .ldec_eng_rd_i          (ldec_eng_rd),
+    .ldec_eng_mark_valid_i  (ldec_eng_mark_valid),
+    .ldec_eng_mark_i        (ldec_eng_mark),
+    .rpk_alloc_req_valid_o  (eng_alloc_req_valid[EngRpk]),
+    .rpk_alloc_req_ready_i  (eng_alloc_req_ready[EngRpk]),
+    .rpk_alloc_req_o        (eng_alloc_req[EngRpk]),
+    .alloc_rpk_rsp_valid_i  (alloc_eng_rsp_valid[EngRpk]),
+    .alloc_rpk_rsp_i        (alloc_eng_rsp[EngRpk]),
+    .rpk_alloc_free_valid_o (free_valid[FreeSrcRpk]),
+    .rpk_alloc_free_ready_i (free_ready[FreeSrcRpk]),
+    .rpk_alloc_free_o       (free[FreeSrcRpk]),
+    .rpk_hif_fence_req_o    (eng_hif_fence_req[EngRpk]),
+    .hif_rpk_fence_done_i   (hif_eng_fence_done[EngRpk]),
+    .qos_rpk_bg_ok_i        (qos_eng_bg_ok),
+    .rpk_qos_start_valid_o  (eng_qos_start_valid[EngRpk]),
+    .rpk_qos_start_part_o   (eng_qos_start_part[EngRpk]),
+    .rpk_msch_valid_o       (rpk_msch_valid),
+    .rpk_msch_ready_i       (rpk_msch_ready),
+    .rpk_msch_req_o         (rpk_msch_req),
+    .rpk_msch_wdata_o       (rpk_msch_wdata),
+    .msch_wr_valid_i        (msch_wr_valid),
+    .msch_wr_i              (msch_wr),
+    .rpk_csr_err_valid_o    (err_valid[ErrSrcRpk]),
+    .rpk_csr_err_o          (err[ErrSrcRpk]),
+    .rpk_csr_busy_o         (rpk_csr_busy)
   );
 
   // ==========================================================================
@@ -368,6 +636,18 @@ module svr_imc
     .mdc_msch_ready_o         (mdc_msch_ready),
     .mdc_msch_req_i           (mdc_msch_req),
     .mdc_msch_wdata_i         (mdc_msch_wdata),
+    .alloc_msch_valid_i       (alloc_msch_valid),
+    .alloc_msch_ready_o       (alloc_msch_ready),
+    .alloc_msch_req_i         (alloc_msch_req),
+    .alloc_msch_wdata_i       (alloc_msch_wdata),
+    .tier_msch_valid_i        (tier_msch_valid),
+    .tier_msch_ready_o        (tier_msch_ready),
+    .tier_msch_req_i          (tier_msch_req),
+    .tier_msch_wdata_i        (tier_msch_wdata),
+    .rpk_msch_valid_i         (rpk_msch_valid),
+    .rpk_msch_ready_o         (rpk_msch_ready),
+    .rpk_msch_req_i           (rpk_msch_req),
+    .rpk_msch_wdata_i         (rpk_msch_wdata),
     .msch_rd_valid_o          (msch_rd_valid),
     .msch_rd_o                (msch_rd),
     .msch_wr_valid_o          (msch_wr_valid),
@@ -379,6 +659,7 @@ module svr_imc
     .msch_csr_beat_write_o    (msch_csr_beat_write),
     .msch_csr_beat_narrow_o   (msch_csr_beat_narrow),
     .msch_csr_beat_part_o     (msch_csr_beat_part),
+    .msch_csr_beat_prio_o     (msch_csr_beat_prio),
     .m_awvalid_o              (m_awvalid_o),
     .m_awready_i              (m_awready_i),
     .m_awid_o                 (m_awid_o),
@@ -430,7 +711,12 @@ module svr_imc
     .csr_region_o            (csr_region),
     .csr_hif_region_hold_o   (csr_hif_region_hold),
     .hif_csr_region_busy_i   (hif_csr_region_busy),
+    .tier_csr_busy_i         (tier_csr_busy),
+    .rpk_csr_busy_i          (rpk_csr_busy),
     .csr_part_o              (csr_part),
+    .csr_part_pool_o         (csr_part_pool),
+    .csr_part_tok_o          (csr_part_tok),
+    .csr_pool_o              (csr_pool),
     .csr_msch_cfg_o          (csr_msch_cfg),
     .csr_mdc_walk_req_o      (csr_mdc_walk_req),
     .csr_mdc_walk_inval_o    (csr_mdc_walk_inval),
@@ -440,7 +726,22 @@ module svr_imc
     .csr_mdc_clear_valid_o   (csr_mdc_clear_valid),
     .csr_mdc_clear_ready_i   (csr_mdc_clear_ready),
     .csr_mdc_clear_line_o    (csr_mdc_clear_line),
+    .csr_mdc_clear_mode_o    (csr_mdc_clear_mode),
     .mdc_csr_clear_done_i    (mdc_csr_clear_done),
+    .mdc_csr_clear_fail_i    (mdc_csr_clear_fail),
+    .csr_alloc_push_valid_o  (csr_alloc_push_valid),
+    .csr_alloc_push_ready_i  (csr_alloc_push_ready),
+    .csr_alloc_push_o        (csr_alloc_push),
+    .alloc_csr_push_done_i   (alloc_csr_push_done),
+    .csr_alloc_sync_req_o    (csr_alloc_sync_req),
+    .alloc_csr_sync_done_i   (alloc_csr_sync_done),
+    .alloc_csr_frame_avail_i (alloc_csr_frame_avail),
+    .alloc_csr_chunk_avail_i (alloc_csr_chunk_avail),
+    .csr_alloc_sel_o         (csr_alloc_sel),
+    .alloc_csr_count_i       (alloc_csr_count),
+    .alloc_csr_lost_i        (alloc_csr_lost),
+    .alloc_used_frames_i     (alloc_used_frames),
+    .alloc_used_chunks_i     (alloc_used_chunks),
     .hif_disp_valid_i        (hif_disp_valid),
     .hif_disp_op_i           (hif_disp_op),
     .hif_disp_part_i         (hif_disp_part),
@@ -448,6 +749,7 @@ module svr_imc
     .msch_csr_beat_write_i   (msch_csr_beat_write),
     .msch_csr_beat_narrow_i  (msch_csr_beat_narrow),
     .msch_csr_beat_part_i    (msch_csr_beat_part),
+    .msch_csr_beat_prio_i    (msch_csr_beat_prio),
     .err_valid_i             (err_valid),
     .err_i                   (err)
   );

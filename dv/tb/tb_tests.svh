@@ -143,9 +143,9 @@
               (SVR_MODE_BYPASS << SVR_RGN_MODE_MODE_SHIFT) | SVR_RGN_MODE_EN_MASK,
               "RGN_ENTRY_MODE");
 
-    // tiered mode cannot be committed: the table keeps its entry
-    region_commit(6, 1'b1, SVR_MODE_TIERED, 64'h8_0000, 64'h8_00ff, 24'h00_5000, 24'h00_6000);
-    check_reg(svr_rgn_entry_addr(6, SVR_RGN_ENTRY_MODE), 0, "RGN_ENTRY_MODE after tiered commit");
+    // the reserved mode cannot be committed: the table keeps its entry
+    region_commit(6, 1'b1, 3, 64'h8_0000, 64'h8_00ff, 24'h00_5000, 24'h00_6000);
+    check_reg(svr_rgn_entry_addr(6, SVR_RGN_ENTRY_MODE), 0, "RGN_ENTRY_MODE after reserved commit");
     void'(svr_sb_region(6, 0, 0, 0, 0, 0, 0));
     csr_read(SVR_ERR_STATUS, value);
     if ((value & (32'd1 << SVR_ERR_CODE_CMD)) == 0)
@@ -877,6 +877,54 @@
   endtask
 
   // ==========================================================================
+  // Test groups
+  // ==========================================================================
+  // Each group runs from its own process, so that the generated code of one
+  // process does not hold every test: the C++ build of a single huge
+  // coroutine takes far longer than that of several smaller ones.
+  event     tests_go;
+  bit [2:0] group_found;
+  bit [2:0] group_done;
+
+  task automatic run_base_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "tb_regs":          test_regs();
+      "tb_bursts":        test_bursts();
+      "tb_partial":       test_partial();
+      "tb_race":          test_race();
+      "tb_evict":         test_evict();
+      "tb_backpressure":  test_backpressure();
+      "tb_slverr":        test_slverr();
+      "tb_region_switch": test_region_switch();
+      "tb_reset":         test_reset();
+      "tb_errlog":        test_errlog();
+      "tb_random":        test_random();
+      "tb_throughput":    test_throughput();
+      "tb_wq_share":      test_wq_share();
+      default:            found = 1'b0;
+    endcase
+  endtask
+
+  initial begin
+    @(tests_go);
+    run_base_test(test_name, group_found[0]);
+    group_done[0] = 1'b1;
+  end
+
+  initial begin
+    @(tests_go);
+    run_tier_test(test_name, group_found[1]);
+    group_done[1] = 1'b1;
+  end
+
+  initial begin
+    @(tests_go);
+    run_qos_test(test_name, group_found[2]);
+    group_done[2] = 1'b1;
+  end
+
+  // ==========================================================================
   // Run control
   // ==========================================================================
   initial begin
@@ -906,27 +954,9 @@
     rst_n = 1'b1;
     clocks(4);
 
-    case (test_name)
-      "tb_regs":          test_regs();
-      "tb_bursts":        test_bursts();
-      "tb_partial":       test_partial();
-      "tb_race":          test_race();
-      "tb_evict":         test_evict();
-      "tb_backpressure":  test_backpressure();
-      "tb_slverr":        test_slverr();
-      "tb_region_switch": test_region_switch();
-      "tb_reset":         test_reset();
-      "tb_errlog":        test_errlog();
-      "tb_random":        test_random();
-      "tb_throughput":    test_throughput();
-      "tb_wq_share":      test_wq_share();
-      default: begin
-        bit found;
-        run_tier_test(test_name, found);
-        if (!found) run_qos_test(test_name, found);
-        if (!found) fail("unknown test");
-      end
-    endcase
+    -> tests_go;
+    wait (&group_done);
+    if (group_found == '0) fail("unknown test");
     $display("host: %0d R beats, %0d B, responses OKAY %0d EXOKAY %0d SLVERR %0d DECERR %0d",
              u_host.n_r_beats, u_host.n_b, u_host.resp_count[0], u_host.resp_count[1],
              u_host.resp_count[2], u_host.resp_count[3]);
