@@ -20,8 +20,20 @@ test-haz_sva: $(HAZ_SVA_BIN)
 .PHONY: formal
 formal:
 	bash formal/run_formal.sh
+	bash formal/alloc/run_alloc_formal.sh
+	bash formal/qos/run_qos_formal.sh
 
 # Bounded check at four read and two write trackers, about 20 minutes
 .PHONY: formal-large
 formal-large:
 	bash formal/run_formal.sh large
+
+# Allocator ownership and conservation, bounded
+.PHONY: formal-alloc
+formal-alloc:
+	bash formal/alloc/run_alloc_formal.sh
+
+# Regulator minimum grant
+.PHONY: formal-qos
+formal-qos:
+	bash formal/qos/run_qos_formal.sh
