@@ -308,9 +308,9 @@ Trackers of one partition at its maximum       AR or AW is held (it is one chann
 
 A write burst keeps the tracker of its first line until its B response, so
 a partition that issues write bursts of more than one beat must have a
-write-tracker maximum of at least 2. The reserved-minimum check of admission
-lags by a cycle, so admission may stop one read tracker or two write
-trackers before the exact reserved point.
+write-tracker maximum of at least 2. Admission stops exactly at a
+partition's maximum and at the point where the free trackers are all
+reserved for other partitions.
 
 6.4 Completion bound
 --------------------
@@ -371,7 +371,9 @@ when the log is empty, is captured in ``ERR_LOG``.
 ========================================  =========================================  ============
 Case                                      Response                                   Log code
 ========================================  =========================================  ============
-Host request in no enabled region         DECERR                                     7
+Host request in no enabled region, or     DECERR                                     7
+held for a region commit and outside
+the new entry
 Reserved burst, bad WRAP, size, 4 KiB     SLVERR                                     8
 Downstream SLVERR on a host line read     SLVERR on that line, zero data             1
 Downstream SLVERR on a host line write    host already answered; page poisoned       2
@@ -593,14 +595,17 @@ A write that waits for a repack asks again when it is retried.
 ---------------
 
 Each partition has a host token bucket (``PART_HOST_TOKEN``) and a
-background bucket (``PART_BG_TOKEN``). A bucket gains RATE tokens every
-1,024 cycles up to DEPTH. A bucket with RATE and DEPTH both 0 is off: the
-partition is never held by it, which is the reset state. Each host line
-operation dispatched takes one host token. A partition with host tokens is
-granted at in-share priority, round robin among such partitions. A
-partition without tokens is granted at excess priority, after every
-in-share partition, when ``PART_MODE.HARD`` is 0, and is not granted when
-it is 1. Every downstream request carries the priority of its operation
+background bucket (``PART_BG_TOKEN``). A bucket gains RATE/1,024 tokens in
+every cycle, kept with a 10-bit fraction, up to DEPTH. A bucket with RATE
+and DEPTH both 0 is off: the partition is never held by it, which is the
+reset state. A partition with host tokens is granted at in-share priority,
+round robin among such partitions, and each line operation granted at
+in-share priority takes one token. A partition without tokens is granted at
+excess priority, after every in-share partition, when ``PART_MODE.HARD`` is
+0, and is not granted when it is 1. An excess grant takes no token, so
+borrowing idle slots never eats into a partition's guaranteed minimum. A
+grant reaches the bucket two cycles after it is made, so a host bucket can
+go one token below zero. Every downstream request carries the priority of its operation
 (in share, excess, background), and the scheduler prefers them in that
 order under its age limit. A move takes 160 background tokens at its
 start. Every downstream access of a move (copy reads and writes, and
