@@ -231,9 +231,14 @@ module svr_msch_chk
 
   // only host writes merge, and only while a merged response has room
   for (genvar c = 0; c < NumClient; c++) begin : g_merge_host
-    a_merge_host_only :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_cmt[c].valid && wr_cmt[c].merge |-> c == ClientHost && wr_cmt[c].host);
+    if (c == ClientHost) begin : g_host
+      a_merge_host_write :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wr_cmt[c].valid && wr_cmt[c].merge |-> wr_cmt[c].host);
+    end else begin : g_lane
+      a_merge_host_only :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) wr_cmt[c].valid |-> !wr_cmt[c].merge);
+    end
   end
 
   a_mresp_room :

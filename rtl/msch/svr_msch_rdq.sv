@@ -364,6 +364,10 @@ module svr_msch_rdq
   logic [NumClient-1:0]             head_valid;
   logic [NumClient-1:0][RdIdxW-1:0] head_idx;
 
+  /* verilator lint_off UNUSEDSIGNAL */  // a client may have no read entries
+  logic [NumClient-1:0] take;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   for (genvar c = 0; c < NumClient; c++) begin : g_age
     if (RdSize[c] == 0) begin : g_none
       assign head_valid[c] = 1'b0;
@@ -430,9 +434,6 @@ module svr_msch_rdq
   logic                 best_found;
   logic [RdIdxW-1:0]    best_idx;
   logic [NumClient-1:0] best_client;
-  /* verilator lint_off UNUSEDSIGNAL */  // a client may have no read entries
-  logic [NumClient-1:0] take;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign slot_free = !old_valid_q || !aged_q[old_idx_q] || (launch_i && cand_old_o);
 

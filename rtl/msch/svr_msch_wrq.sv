@@ -594,6 +594,8 @@ module svr_msch_wrq
   logic [NumClient-1:0]             head_valid;
   logic [NumClient-1:0][WrIdxW-1:0] head_idx;
 
+  logic [NumClient-1:0] take;
+
   for (genvar c = 0; c < NumClient; c++) begin : g_age
     logic [WrSize[c]-1:0] ripe;
     logic [WrSize[c]-1:0] set_local;
@@ -653,7 +655,6 @@ module svr_msch_wrq
   logic                 best_found;
   logic [WrIdxW-1:0]    best_idx;
   logic [NumClient-1:0] best_client;
-  logic [NumClient-1:0] take;
 
   assign slot_free = !old_valid_q || !aged_q[old_idx_q] || (launch_i && cand_old_o);
 
