@@ -2,14 +2,15 @@
 # ============================================================================
 # run_tests.sh : run every registered test and summarize
 # ============================================================================
-# Tests of one unit share a simulation binary, so they run one after another
-# in a group named by the test's prefix; groups run side by side. A test
+# Tests of one unit share a simulation binary, so they run in a group named
+# by the test's prefix, whose first test builds it; groups run side by side. A test
 # listed in dv/known_failures.txt still runs and is reported, but its failure
 # does not fail the run. Any other failure does.
 set -u
 cd "$(dirname "$0")/.."
 mkdir -p build/logs
 groups_max=${TEST_GROUPS:-4}
+group_par=${TEST_GROUP_PAR:-$(( $(nproc) > 4 ? 3 : 1 ))}
 
 if [[ $# -eq 0 ]]; then
   echo "run_tests: no test registered" >&2
@@ -52,9 +53,25 @@ for t in "$@"; do
   rm -f "build/logs/$t.status"
 done
 
+# The first test of a group builds the group's binary; the others then run
+# side by side, a few at a time
+run_group() {
+  local first=1 t
+  for t in $1; do
+    if [[ $first -eq 1 ]]; then
+      run_one "$t"
+      first=0
+      continue
+    fi
+    while [[ $(jobs -rp | wc -l) -ge $group_par ]]; do sleep 1; done
+    run_one "$t" &
+  done
+  wait
+}
+
 for g in "${order[@]}"; do
   while [[ $(jobs -rp | wc -l) -ge $groups_max ]]; do sleep 1; done
-  ( for t in ${group_tests[$g]}; do run_one "$t"; done ) &
+  run_group "${group_tests[$g]}" &
 done
 wait
 
