@@ -722,11 +722,15 @@ module tb_mdc;
     clear_busy = 1'b0;
   endtask
 
-  task automatic host_write_error(input logic [MemLineW-1:0] line, input bit is_managed);
+  task automatic host_write_error(input logic [MemLineW-1:0] line, input bit is_managed,
+                                  input logic [PartW-1:0] part = '0,
+                                  input logic [RegionW-1:0] region = '0);
     pend_t p;
     svr_wrctx_t ctx;
     ctx = '0;
     ctx.managed = is_managed;
+    ctx.part    = part;
+    ctx.region  = region;
     ctx.desc_line = line;
     p.tag.src = SrcHostWr;
     p.tag.idx = '0;

@@ -437,7 +437,7 @@
     check_dram();
     if (rate < 0.99) fail($sformatf("update rate %0.3f below one per cycle", rate));
     if (rate_eight < 0.99) fail($sformatf("eight-page rate %0.3f below one per cycle", rate_eight));
-    if (rate_random < 0.95) fail($sformatf("random-page rate %0.3f below 0.95", rate_random));
+    if (rate_random < 0.99) fail($sformatf("random-page rate %0.3f below one per cycle", rate_random));
     if (rate_bank < 0.69) fail($sformatf("one-bank rate %0.3f below 0.69", rate_bank));
   endtask
 

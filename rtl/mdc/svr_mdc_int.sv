@@ -73,6 +73,8 @@ module svr_mdc_int
   // overflow.
   typedef struct packed {
     logic                managed;
+    logic [PartW-1:0]    part;
+    logic [RegionW-1:0]  region;
     logic [MemLineW-1:0] line;
   } poison_t;
 
@@ -93,6 +95,8 @@ module svr_mdc_int
   assign poison_push       = msch_wr_valid_i && msch_wr_i.tag.src == SrcHostWr &&
                              msch_wr_i.resp != RespOkay;
   assign poison_in.managed = wr_ctx.managed;
+  assign poison_in.part    = wr_ctx.part;
+  assign poison_in.region  = wr_ctx.region;
   assign poison_in.line = wr_ctx.desc_line;
 
   svr_fifo #(
@@ -182,6 +186,8 @@ module svr_mdc_int
         int_req_o.last              = poison_tries_q == TryCntW'(PoisonFetches);
         int_req_o.cop.lop.op        = LopPoison;
         int_req_o.cop.lop.mode      = poison_out.managed ? ModeCip : ModeBypass;
+        int_req_o.cop.lop.part      = poison_out.part;
+        int_req_o.cop.lop.region    = poison_out.region;
         int_req_o.cop.lop.desc_line = poison_out.line;
       end
       SrcClear: begin
