@@ -877,51 +877,45 @@
   endtask
 
   // ==========================================================================
-  // Test groups
+  // Test processes
   // ==========================================================================
-  // Each group runs from its own process, so that the generated code of one
-  // process does not hold every test: the C++ build of a single huge
-  // coroutine takes far longer than that of several smaller ones.
-  event     tests_go;
-  bit [2:0] group_found;
-  bit [2:0] group_done;
+  // Every test runs from a process of its own, because Verilator inlines the
+  // tasks a process calls and the C++ build of one huge coroutine takes far
+  // longer than that of many small ones.
+  event tests_go;
+  bit   test_known;
+  bit   test_over;
+  bit   qos_found;
+  bit   qos_done;
 
-  task automatic run_base_test(input string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "tb_regs":          test_regs();
-      "tb_bursts":        test_bursts();
-      "tb_partial":       test_partial();
-      "tb_race":          test_race();
-      "tb_evict":         test_evict();
-      "tb_backpressure":  test_backpressure();
-      "tb_slverr":        test_slverr();
-      "tb_region_switch": test_region_switch();
-      "tb_reset":         test_reset();
-      "tb_errlog":        test_errlog();
-      "tb_random":        test_random();
-      "tb_throughput":    test_throughput();
-      "tb_wq_share":      test_wq_share();
-      default:            found = 1'b0;
-    endcase
-  endtask
-
-  initial begin
-    @(tests_go);
-    run_base_test(test_name, group_found[0]);
-    group_done[0] = 1'b1;
+`define SVR_TB_TEST(NAME, CALL) \
+  initial begin \
+    @(tests_go); \
+    if (test_name == NAME) begin \
+      test_known = 1'b1; \
+      CALL; \
+      test_over = 1'b1; \
+    end \
   end
 
-  initial begin
-    @(tests_go);
-    run_tier_test(test_name, group_found[1]);
-    group_done[1] = 1'b1;
-  end
+  `SVR_TB_TEST("tb_regs", test_regs())
+  `SVR_TB_TEST("tb_bursts", test_bursts())
+  `SVR_TB_TEST("tb_partial", test_partial())
+  `SVR_TB_TEST("tb_race", test_race())
+  `SVR_TB_TEST("tb_evict", test_evict())
+  `SVR_TB_TEST("tb_backpressure", test_backpressure())
+  `SVR_TB_TEST("tb_slverr", test_slverr())
+  `SVR_TB_TEST("tb_region_switch", test_region_switch())
+  `SVR_TB_TEST("tb_reset", test_reset())
+  `SVR_TB_TEST("tb_errlog", test_errlog())
+  `SVR_TB_TEST("tb_random", test_random())
+  `SVR_TB_TEST("tb_throughput", test_throughput())
+  `SVR_TB_TEST("tb_wq_share", test_wq_share())
 
   initial begin
     @(tests_go);
-    run_qos_test(test_name, group_found[2]);
-    group_done[2] = 1'b1;
+    run_qos_test(test_name, qos_found);
+    qos_done = 1'b1;
   end
 
   // ==========================================================================
@@ -955,8 +949,13 @@
     clocks(4);
 
     -> tests_go;
-    wait (&group_done);
-    if (group_found == '0) fail("unknown test");
+    clocks(1);
+    if (test_known) begin
+      wait (test_over);
+    end else begin
+      wait (qos_done);
+      if (!qos_found) fail("unknown test");
+    end
     $display("host: %0d R beats, %0d B, responses OKAY %0d EXOKAY %0d SLVERR %0d DECERR %0d",
              u_host.n_r_beats, u_host.n_b, u_host.resp_count[0], u_host.resp_count[1],
              u_host.resp_count[2], u_host.resp_count[3]);

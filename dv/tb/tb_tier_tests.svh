@@ -1286,31 +1286,26 @@
   // ==========================================================================
   // Dispatch
   // ==========================================================================
-  task automatic run_tier_test(input string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "tb_tier_first_write":      test_tier_first_write();
-      "tb_tier_frame_reuse":      test_tier_frame_reuse();
-      "tb_tier_quota_park":       test_tier_quota_park();
-      "tb_tier_slots_repack":     test_tier_slots_repack();
-      "tb_tier_rsv_quota_change": test_tier_rsv_quota_change();
-      "tb_tier_rsv_refuse":       test_tier_rsv_refuse();
-      "tb_tier_stack_err":        test_tier_stack_err();
-      "tb_tier_free_push":        test_tier_free_push();
-      "tb_tier_repack_at_quota":  test_tier_repack_at_quota();
-      "tb_tier_chunk_halves":     test_tier_chunk_halves();
-      "tb_tier_grow_read":        test_tier_grow_read();
-      "tb_tier_promote_demote":   test_tier_promote_demote();
-      "tb_tier_quota_mid_repack": test_tier_quota_mid_repack();
-      "tb_tier_copy_slverr":      test_tier_copy_slverr();
-      "tb_tier_mode_change":      test_tier_mode_change();
-      "tb_tier_move_writes":      test_tier_move_writes();
-      "tb_tier_random":           test_tier_random();
-      "tb_tier_cx_late_write":    test_tier_cx_late_write();
-      "tb_tier_cx_stalled_slot":  test_tier_cx_stalled_slot();
-      "tb_tier_r31":              tier_r31(1'b0);
-      "tb_tier_r31_clear":        tier_r31(1'b1);
-      "tb_tier_r33":              test_tier_r33();
-      default:                    found = 1'b0;
-    endcase
-  endtask
+  // One process per test, see tb_tests.svh
+  `SVR_TB_TEST("tb_tier_first_write", test_tier_first_write())
+  `SVR_TB_TEST("tb_tier_frame_reuse", test_tier_frame_reuse())
+  `SVR_TB_TEST("tb_tier_quota_park", test_tier_quota_park())
+  `SVR_TB_TEST("tb_tier_slots_repack", test_tier_slots_repack())
+  `SVR_TB_TEST("tb_tier_rsv_quota_change", test_tier_rsv_quota_change())
+  `SVR_TB_TEST("tb_tier_rsv_refuse", test_tier_rsv_refuse())
+  `SVR_TB_TEST("tb_tier_stack_err", test_tier_stack_err())
+  `SVR_TB_TEST("tb_tier_free_push", test_tier_free_push())
+  `SVR_TB_TEST("tb_tier_repack_at_quota", test_tier_repack_at_quota())
+  `SVR_TB_TEST("tb_tier_chunk_halves", test_tier_chunk_halves())
+  `SVR_TB_TEST("tb_tier_grow_read", test_tier_grow_read())
+  `SVR_TB_TEST("tb_tier_promote_demote", test_tier_promote_demote())
+  `SVR_TB_TEST("tb_tier_quota_mid_repack", test_tier_quota_mid_repack())
+  `SVR_TB_TEST("tb_tier_copy_slverr", test_tier_copy_slverr())
+  `SVR_TB_TEST("tb_tier_mode_change", test_tier_mode_change())
+  `SVR_TB_TEST("tb_tier_move_writes", test_tier_move_writes())
+  `SVR_TB_TEST("tb_tier_random", test_tier_random())
+  `SVR_TB_TEST("tb_tier_cx_late_write", test_tier_cx_late_write())
+  `SVR_TB_TEST("tb_tier_cx_stalled_slot", test_tier_cx_stalled_slot())
+  `SVR_TB_TEST("tb_tier_r31", tier_r31(1'b0))
+  `SVR_TB_TEST("tb_tier_r31_clear", tier_r31(1'b1))
+  `SVR_TB_TEST("tb_tier_r33", test_tier_r33())
