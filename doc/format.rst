@@ -12,7 +12,7 @@ Bits        Field        Meaning
 4i+3:4i     cls[i]       size class of line i (i = 0..63), see the class table
 256         tier         1: uncompressed tier, 0: compressed tier (tiered regions)
 257         poison       page content lost after a downstream error
-258         spare        reserved, written as zero
+258         ring         the page is queued in its owner's sweep ring (tiered)
 262:259     part         owning partition, set when storage is first allocated
 266:263     hotness      saturating access counter
 294:267     slot[k]      inflation slot k (k = 0..3) at bits 267+7k: bit 6 valid,

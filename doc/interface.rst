@@ -377,7 +377,7 @@ the new entry
 Reserved burst, bad WRAP, size, 4 KiB     SLVERR                                     8
 Downstream SLVERR on a host line read     SLVERR on that line, zero data             1
 Downstream SLVERR on a host line write    host already answered; page poisoned       2
-                                          (compress in place); logged
+                                          (compress in place, tiered); logged
 Downstream SLVERR on a descriptor fetch   SLVERR on every request waiting for it;    3
                                           nothing installed
 Downstream SLVERR on a write-back         descriptor kept in the cache, pinned,      4
@@ -438,9 +438,11 @@ partition that owns the page.
 The descriptor of section 8.2 describes a tiered page. ``tier`` is 1 for an
 uncompressed page, whose frame is ``chunk[0]`` (the chunk pointer of the
 frame's first chunk), and 0 for a compressed page, whose chunks are
-``chunk[0]`` to ``chunk[n-1]``. ``part`` is the owning partition, set when
-the page first takes storage, and ``ring`` is set while the page is queued
-in its owner's sweep ring.
+``chunk[0]`` to ``chunk[n-1]`` with no gap. Chunk pointer 0 is null, so
+neither pool contains chunk 0. The other pointers, and the slots of an
+uncompressed page, are zero. ``part`` is the owning partition, set when the
+page first takes storage, and ``ring`` (bit 258) is set while the page is
+queued in its owner's sweep ring, which only an uncompressed page is.
 
 The following table gives the data access of each host operation. *L* is
 the class of the line in the descriptor and *c* the natural class of a
@@ -525,8 +527,10 @@ chunks, one move per copy engine):
   allocation. Entries move between a partition's own list and the shared
   list in the background after a reservation change.
 
-At quiescence, after ``CMD_POOL_SYNC``, every free entry of a pool is in a
-DRAM stack, and for each pool the free entries plus the entries charged to
+Quiescence is reached once host traffic has ended, every move has
+committed or aborted and its deferred free has been released, and the
+background rebalancing of reservations has ended. At quiescence, after
+``CMD_POOL_SYNC``, every free entry of a pool is in a DRAM stack, and for each pool the free entries plus the entries charged to
 partitions plus the entries lost to stack errors equal the entries pushed.
 No frame or chunk is held by two descriptors or by a descriptor and a free
 list.
@@ -633,7 +637,9 @@ in bits 24:0, the region entry in bits 28:25 and a valid bit in bit 31. A
 page is appended when it takes a frame (or is promoted) and its ring bit is
 clear, and the ring bit is set in the same descriptor update. The sweep of
 a partition runs while its frames in use exceed ``PART_FRAME_HIGH`` until
-they fall to ``PART_FRAME_LOW``, or while it is forced (section 12.3). It
+they fall to ``PART_FRAME_LOW``, or while it is forced (section 12.3). At
+the reset values (both 0) a partition is swept whenever it holds a frame,
+so software sets both before it enables a tiered region. It
 takes the oldest entry and looks the page up. An entry whose page is no
 longer that partition's uncompressed page is dropped and the page's ring
 bit cleared. A page whose classes are all 0 has its frame freed and its
