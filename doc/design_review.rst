@@ -7,9 +7,10 @@ Design Review
 
 The plan was reviewed before design work by reviewers who had no part in
 it, working concrete cases through it. A second reading of the plan against
-the requirements added the R2 rows. The following table keeps each finding
-with its fix and the test or run that covers it. A row whose test does not
-exist yet says so.
+the requirements added the R2 rows, and a reading of the tiered-mode part
+before its units were built added the R3 rows. The following table keeps
+each finding with its fix and the test or run that covers it. Where a
+top-level test named here fails, the README's known issues say so.
 
 .. list-table::
    :header-rows: 1
@@ -35,30 +36,36 @@ exist yet says so.
      - Dirty bit set in the modify slot; the commit is a descriptor-cache
        operation that fails on a dirty bit; deferred free behind the read
        fence and a write marker.
-     - ``make model`` (message model; the copy without the fix must fail).
-       No RTL test: the page-move units are not built.
+     - ``make model`` (message model; the copy without the fix must fail);
+       ``mdc_tier_engine`` (dirty bits set in the modify slot, failed
+       commits), ``ldec_mark`` (marker order), ``move_fence`` (free after
+       fence and marker); top level ``tb_tier_cx_late_write``
    * - DR-3
      - A descriptor write-back fails and a later miss refetches the stale
        copy.
      - High
      - Write-back buffer held until OKAY; on error the descriptor returns
        pinned and is never refetched.
-     - ``mdc_wb_err``, ``mdc_wb_err_remiss``, ``mdc_wb_order``
+     - ``mdc_wb_err``, ``mdc_wb_err_remiss``, ``mdc_wb_order``,
+       ``mdc_wb_err_turns``; stacks: ``alloc_spill_err``, ``alloc_fill_err``,
+       ``alloc_random_err``; top level ``tb_tier_stack_err``
    * - DR-4
      - An incompressible compressed page cannot be repacked, and the sweep
        re-picks it forever.
      - High
      - A compressed layout must fit seven chunks with two slots, otherwise
        repack becomes promotion and demotion is skipped.
-     - Not built yet (tiered mode).
+     - ``move_skip`` (demotion over seven chunks), ``move_repack_promote``,
+       ``tier_age_demote``; top level ``tb_tier_repack_at_quota``
    * - DR-5
      - One partition's repack requests fill a shared queue and starve others.
      - High
      - One pending page per partition, round-robin; a move starts only with
        its full cost in tokens; parked trackers wake on commit, abort or
        1,024 cycles.
-     - Not built yet (repack and regulator). The 1,024-cycle wake is in
-       ``hif_timer``.
+     - ``move_rpk_slots`` (one slot per partition, round robin, duplicates
+       dropped), ``move_bucket`` (start only with the full cost),
+       ``qos_bg``, ``hif_timer`` (1,024-cycle and allocator wakes)
    * - DR-6
      - A read waits for a queued partial write that never drains under
        continuous reads.
@@ -70,13 +77,16 @@ exist yet says so.
        destination.
      - High
      - The move aborts; the next attempt holds the page from the start.
-     - ``make model``; RTL not built yet.
+     - ``make model``; ``move_recopy_noslot``, ``move_hold``,
+       ``mdc_tier_engine`` (hold after two failed commits); top level
+       ``tb_tier_move_writes``
    * - DR-8
      - A fresh tiered page with no storage costs a repack every few lines.
      - Medium
      - The first non-zero write takes a frame and makes the page
        uncompressed.
-     - Not built yet (tiered mode).
+     - ``mdc_tier_place`` (frame taken in the modify slot); top level
+       ``tb_tier_first_write``
    * - DR-9
      - Writes to one compress-in-place page update one descriptor at half
        rate on one-port banks.
@@ -88,8 +98,7 @@ exist yet says so.
      - Two-beat compressed lines hold a small assembly buffer too long.
      - Medium
      - Assembly space indexed by read tracker and copy slot.
-     - ``ldec_packed`` (two-beat lines); tiered mode is not reachable at
-       the top level in this release
+     - ``ldec_packed`` (two-beat lines), ``ldec_copy`` (copy slots)
    * - DR-11
      - A partition at its tracker quota holds the one AW channel for all.
      - High
@@ -102,21 +111,25 @@ exist yet says so.
      - High
      - Class 0 in the uncompressed tier is a zero line, read without a
        data access (interface 12.1).
-     - Not built yet (tiered mode); in the test plan.
+     - ``mdc_tier_place``; top level ``tb_tier_frame_reuse``
    * - R2-2
      - A first write finds no free frame and either retries forever or is
        answered SLVERR although a demotion would free a frame.
      - High
      - The write parks and the sweep demotes the partition's compressible
        pages; SLVERR only after a lap frees nothing (interface 12.1).
-     - ``make model`` message model; RTL not built yet.
+     - ``make model`` message model; ``tier_force_lap``,
+       ``tier_engine_force_lap`` (lap rule), ``mdc_tier_place`` (NACK,
+       force, SLVERR only under lap failure); top level
+       ``tb_tier_quota_park``
    * - R2-3
      - A destination write fails after the last copy, and the commit
        replaces the poisoned descriptor with an unpoisoned one.
      - High
      - The commit also fails on poison; the move aborts and the page stays
        poisoned in its old layout (interface 12.1).
-     - ``make model`` message model; RTL not built yet.
+     - ``make model`` message model; ``mdc_tier_commit_poison``,
+       ``move_write_err``; top level ``tb_tier_copy_slverr``
    * - R2-4
      - One partition's slow writes fill the scheduler's write queue and
        stall every partition's reads at its input.
@@ -129,4 +142,47 @@ exist yet says so.
        find a partition's pages.
      - Medium
      - A DRAM ring of uncompressed pages per partition (interface 12.2).
-     - Not built yet (tiering).
+     - ``tier_ring_basic``, ``tier_ring_full``, ``tier_ring_wrap``,
+       ``tier_sweep_watermark``, ``tier_random``; top level
+       ``tb_tier_random``
+   * - R3-1
+     - A host write to a page under a move gets SLVERR downstream, which
+       poisons the page, and the second commit succeeds with a stale line.
+       A page clear before the commit makes the deferred free release the
+       old frame twice.
+     - Critical
+     - A commit fails whenever poison is set; a page clear of a locked page
+       waits for the commit or abort (interface 12.4).
+     - ``mdc_tier_commit_poison``, ``mdc_tier_clear_locked``; top level
+       ``tb_tier_r31``, ``tb_tier_r31_clear``
+   * - R3-2
+     - A reservation is raised while another partition drains the shared
+       list, which lends the reserved frames away.
+     - High
+     - The deficit is owed at once and subtracted from the shared entries;
+       a raise above the free shared entries is refused (interface 12.2).
+     - ``alloc_raise``, ``csr`` (refusal); top level ``tb_tier_rsv_refuse``
+   * - R3-3
+     - A ringed page is cleared and rewritten over and over, each time
+       appended again, until its ring overflows.
+     - High
+     - A clear keeps frame, owner and ring bit; the sweep frees all-zero
+       pages; a frame quota above the ring size is refused (interface
+       12.1, 12.6).
+     - ``mdc_tier_place`` (clear of an uncompressed page),
+       ``tier_zero_free``, ``csr`` (refusal); top level ``tb_tier_r33``
+   * - R3-4
+     - A partition at its chunk quota needs seven new chunks to repack a
+       seven-chunk page, so the repack aborts and a legal write fails.
+     - High
+     - A move headroom inside each quota that only repacks use; a write
+       parked on a capacity abort follows the frame-wait rule.
+     - ``alloc_headroom``, ``mdc_tier_place`` (capacity refusal); top
+       level ``tb_tier_repack_at_quota``, ``tb_tier_quota_mid_repack``
+   * - R3-5
+     - The two beats of a line that crosses chunks land in one bank and
+       different rows, adding a precharge and activate to the read.
+     - Medium
+     - Chunk lists in two halves by a bank bit; chunk k of a page from half
+       k mod 2 (interface 12.1).
+     - ``alloc_halves``; top level ``tb_tier_chunk_halves``
