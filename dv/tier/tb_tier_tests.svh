@@ -407,6 +407,68 @@ task automatic t_force_lap();
 endtask
 
 // ==========================================================================
+// Lap count: ring entries plus the partition's entries in the sweep
+// ==========================================================================
+// Every look-up answers EngKeep, so each page of a partition is either in
+// its ring or in the sweep, and a forced lap looks up each page exactly once
+// whatever the sweep holds when it begins.
+task automatic t_lap_count();
+  int pages[NumPart];
+  int own_keep = 0;
+  int other_keep = 0;
+  age_mode = AgeKeep;
+  pages[3] = 9;
+  pages[4] = 7;
+  for (int i = 0; i < pages[3]; i++) add_page(3, 0, 600 + i, 5, 2);
+  for (int i = 0; i < pages[4]; i++) add_page(4, 1, 700 + i, 5, 2);
+  wait_apps();
+  set_marks(3, 0, 0);
+  set_marks(4, 0, 0);
+
+  for (int trial = 0; trial < 120; trial++) begin
+    int p = (trial % 2 == 0) ? 3 : 4;
+    int a0;
+    int n;
+    step(rnd(1, 29));
+    a0 = forced_ages[p];
+    pulse_force(p);
+
+    // lap start cycle: what the sweep holds for appending again
+    if (dut.u_sweep.keep_valid_q) begin
+      if (dut.u_sweep.keep_q.part == PartW'(p)) own_keep++;
+      else other_keep++;
+    end
+
+    n = 0;
+    while (!lapfail[p]) begin
+      step();
+      if (++n > 20000) fail($sformatf("lap of partition %0d never ended", p));
+    end
+    if (forced_ages[p] - a0 != pages[p])
+      fail($sformatf(
+           "lap of partition %0d made %0d forced look-ups of %0d pages",
+           p,
+           forced_ages[p] - a0,
+           pages[p]
+           ));
+    step(300);
+    if (forced_ages[p] - a0 != pages[p]) fail("forced look-ups after the lap ended");
+
+    freed_q.push_back(p);
+    while (freed_q.size() != 0) step();
+    step(2);
+    if (lapfail[p]) fail("lapfail not cleared by a freed frame");
+  end
+
+  $display("lap count: %0d lap starts with an own entry to append again, %0d with another",
+           own_keep, other_keep);
+  if (own_keep == 0 || other_keep == 0)
+    fail($sformatf(
+         "lap starts with an entry to append again: %0d own, %0d other", own_keep, other_keep));
+  drain();
+endtask
+
+// ==========================================================================
 // Promotion queue: order, duplicates, full, no space
 // ==========================================================================
 task automatic t_promo_dup();
@@ -576,6 +638,7 @@ task automatic run_test(input string name);
     "tier_force_lap":       t_force_lap();
     "tier_promo_dup":       t_promo_dup();
     "tier_ring_err":        t_ring_err();
+    "tier_lap_count":       t_lap_count();
     "tier_random":          t_random();
     default:                fail("unknown test");
   endcase
