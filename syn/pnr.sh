@@ -9,7 +9,7 @@ set -uo pipefail
 repo=$(cd "$(dirname "$0")/.." && pwd)
 work=$repo/build/pnr
 units=("$@")
-[[ ${#units[@]} -gt 0 ]] || units=(lcmp ldec mdc csr hif msch)
+[[ ${#units[@]} -gt 0 ]] || units=(lcmp ldec mdc csr hif msch alloc qos tier rpk)
 parallel=${PNR_JOBS:-2}
 cores=${PNR_CORES:-$(( $(nproc) / parallel ))}
 (( cores > 0 )) || cores=1
@@ -19,7 +19,13 @@ mkdir -p "$work"
 run_unit() {
   local unit=$1 top=svr_$1
   local base=$work/$top/logs/asap7/$top/base
-  printf -- '-f rtl/svr_common.f\n-f rtl/svr_%s.f\n' "$unit" > "$work/$top.f"
+  # The copy engine instances the compressor and the stored-form writer
+  local lists=("$unit")
+  [[ "$unit" == tier || "$unit" == rpk ]] && lists=(lcmp ldec move "$unit")
+  {
+    echo "-f rtl/svr_common.f"
+    printf -- '-f rtl/svr_%s.f\n' "${lists[@]}"
+  } > "$work/$top.f"
   local start=$SECONDS
   rm -f "$work/$top.status"
   FLOW_WORK=$work NUM_CORES=$cores "$repo/syn/flow.sh" "$top" "build/pnr/$top.f" \
