@@ -271,10 +271,10 @@
       end
       rise = p99_idle[part] == 0 ? 0.0
            : 100.0 * (real'(p99_stream[part]) - real'(p99_idle[part])) / real'(p99_idle[part]);
-      $display({"MEASURE tb_qos_isolation part %2d share %6.1f lines/window, worst window ",
+      $display("%s", $sformatf({"MEASURE tb_qos_isolation part %2d share %6.1f lines/window, worst window ",
                 "idle %0.0f streaming %0.0f (%5.1f%% of share), p99 latency idle %0d ",
                 "streaming %0d (%+5.1f%%)"}, part, share, worst_idle, worst,
-               100.0 * worst / share, p99_idle[part], p99_stream[part], rise);
+               100.0 * worst / share, p99_idle[part], p99_stream[part], rise));
       if (worst < 0.95 * share) begin
         $display("tb_qos_isolation: partition %0d below 95%% of its share", part);
         misses++;
@@ -377,10 +377,10 @@
       mean[kind] = real'(sum) / real'(lines[kind].size());
     end
     for (int kind = 0; kind < QosLatKinds; kind++) begin
-      $display({"MEASURE tb_tier_latency %s %-12s lines %3d mean %6.1f max %4d, over the ",
+      $display("%s", $sformatf({"MEASURE tb_tier_latency %s %-12s lines %3d mean %6.1f max %4d, over the ",
                 "uncompressed mean: mean %+5.1f max %+5.1f"}, label, qos_lat_name(kind),
                lines[kind].size(), mean[kind], maximum[kind], mean[kind] - mean[QosLatUnc],
-               real'(maximum[kind]) - mean[QosLatUnc]);
+               real'(maximum[kind]) - mean[QosLatUnc]));
     end
   endtask
 
