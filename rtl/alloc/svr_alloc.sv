@@ -443,8 +443,10 @@ module svr_alloc
   assign alloc_csr_err_valid_o = |err_valid;
   assign alloc_csr_err_o       = err_valid[PoolFrame] ? err[PoolFrame] : err[PoolChunk];
 
-  logic [PoolCntW-1:0] count_q;
-  logic [PoolCntW-1:0] lost_q;
+  // The status of the selected stack follows POOL_SEL in the same cycle, so
+  // a read right after the select write returns the new stack.
+  logic [PoolCntW-1:0] count;
+  logic [PoolCntW-1:0] lost;
   logic [FrameCntW-1:0] frame_avail_q;
   logic [PoolCntW-1:0] chunk_avail_q;
   logic [31:0]         sel_frame;
@@ -453,29 +455,30 @@ module svr_alloc
   assign sel_frame = 32'(csr_alloc_sel_i);
   assign sel_chunk = 32'(csr_alloc_sel_i) - FrameStk;
 
+  always_comb begin
+    count = '0;
+    lost  = '0;
+    if (sel_frame < FrameStk) begin
+      count = frame_depth[sel_frame[$clog2(FrameStk)-1:0]];
+      lost  = frame_lost[sel_frame[$clog2(FrameStk)-1:0]];
+    end else if (sel_chunk < ChunkStk) begin
+      count = chunk_depth[sel_chunk[$clog2(ChunkStk)-1:0]];
+      lost  = chunk_lost[sel_chunk[$clog2(ChunkStk)-1:0]];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q       <= '0;
-      lost_q        <= '0;
       frame_avail_q <= '0;
       chunk_avail_q <= '0;
     end else begin
       frame_avail_q <= FrameCntW'(avail[PoolFrame]);
       chunk_avail_q <= avail[PoolChunk];
-      count_q       <= '0;
-      lost_q        <= '0;
-      if (sel_frame < FrameStk) begin
-        count_q <= frame_depth[sel_frame[$clog2(FrameStk)-1:0]];
-        lost_q  <= frame_lost[sel_frame[$clog2(FrameStk)-1:0]];
-      end else if (sel_chunk < ChunkStk) begin
-        count_q <= chunk_depth[sel_chunk[$clog2(ChunkStk)-1:0]];
-        lost_q  <= chunk_lost[sel_chunk[$clog2(ChunkStk)-1:0]];
-      end
     end
   end
 
-  assign alloc_csr_count_o       = count_q;
-  assign alloc_csr_lost_o        = lost_q;
+  assign alloc_csr_count_o       = count;
+  assign alloc_csr_lost_o        = lost;
   assign alloc_csr_frame_avail_o = frame_avail_q;
   assign alloc_csr_chunk_avail_o = chunk_avail_q;
 
