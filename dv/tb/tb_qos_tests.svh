@@ -273,7 +273,7 @@
            : 100.0 * (real'(p99_stream[part]) - real'(p99_idle[part])) / real'(p99_idle[part]);
       $display("%s", $sformatf({"MEASURE tb_qos_isolation part %2d share %6.1f lines/window, worst window ",
                 "idle %0.0f streaming %0.0f (%5.1f%% of share), p99 latency idle %0d ",
-                "streaming %0d (%+5.1f%%)"}, part, share, worst_idle, worst,
+                "streaming %0d (%5.1f%%)"}, part, share, worst_idle, worst,
                100.0 * worst / share, p99_idle[part], p99_stream[part], rise));
       if (worst < 0.95 * share) begin
         $display("tb_qos_isolation: partition %0d below 95%% of its share", part);
@@ -378,7 +378,7 @@
     end
     for (int kind = 0; kind < QosLatKinds; kind++) begin
       $display("%s", $sformatf({"MEASURE tb_tier_latency %s %-12s lines %3d mean %6.1f max %4d, over the ",
-                "uncompressed mean: mean %+5.1f max %+5.1f"}, label, qos_lat_name(kind),
+                "uncompressed mean: mean %5.1f max %5.1f"}, label, qos_lat_name(kind),
                lines[kind].size(), mean[kind], maximum[kind], mean[kind] - mean[QosLatUnc],
                real'(maximum[kind]) - mean[QosLatUnc]));
     end
@@ -394,6 +394,7 @@
     real             mean_load[QosLatKinds];
     int              max_idle[QosLatKinds];
     int              max_load[QosLatKinds];
+    int              misses = 0;
     watchdog = 2000000;
 
     tier_init(64, 1024);
@@ -460,18 +461,23 @@
       end
     join
     quiesce();
-    tier_final_walk();
 
     // one at a time, every maximum; under load the queueing of the other
     // partition spreads single reads, so only the means are held to 8
     for (int kind = QosLatOne; kind < QosLatKinds; kind++) begin
-      if (real'(max_idle[kind]) - mean_idle[QosLatUnc] > 8.0)
-        fail($sformatf("%s read up to %0.1f cycles over the uncompressed mean, one at a time",
-                       qos_lat_name(kind), real'(max_idle[kind]) - mean_idle[QosLatUnc]));
-      if (mean_load[kind] - mean_load[QosLatUnc] > 8.0)
-        fail($sformatf("%s read %0.1f cycles over the uncompressed mean under load",
-                       qos_lat_name(kind), mean_load[kind] - mean_load[QosLatUnc]));
+      if (real'(max_idle[kind]) - mean_idle[QosLatUnc] > 8.0) begin
+        $display("tb_tier_latency: %s read up to %0.1f cycles over the uncompressed mean, one at a time",
+                 qos_lat_name(kind), real'(max_idle[kind]) - mean_idle[QosLatUnc]);
+        misses++;
+      end
+      if (mean_load[kind] - mean_load[QosLatUnc] > 8.0) begin
+        $display("tb_tier_latency: %s read %0.1f cycles over the uncompressed mean under load",
+                 qos_lat_name(kind), mean_load[kind] - mean_load[QosLatUnc]);
+        misses++;
+      end
     end
+    tier_final_walk();
+    if (misses > 0) fail($sformatf("%0d latency figures over 8 cycles", misses));
   endtask
 
   // ==========================================================================
