@@ -1,5 +1,9 @@
-6 Allocator
-===========
+===================
+Svir-IMC Allocator
+===================
+
+1 Design
+========
 
 ``svr_alloc`` hands out frames and chunks to the modify slot and to the two
 copy engines, takes them back from three free sources, and keeps each
@@ -10,8 +14,8 @@ scheduler lane 2. Every entry is a chunk pointer. A frame is named by the
 pointer of its first chunk, so frame entries have their low three bits
 clear.
 
-6.1 Ports
----------
+2 Ports
+=======
 
 The following table lists the ports as built. Types are from ``svr_pkg``.
 
@@ -66,8 +70,8 @@ The status outputs, the avail outputs and the wake are registered, so they
 follow their inputs by one cycle. Every ready and valid output is low while
 ``rst_ni`` is low and in the first cycle after it rises.
 
-6.2 Stacks and top buffer
--------------------------
+3 Stacks and top buffer
+=======================
 
 Each list is a stack of entries. Stack *s* numbers frames as *s* = list and
 chunks as *s* = 17 + 2·list + half, and lives in DRAM as the interface
@@ -116,8 +120,8 @@ address in its low 30 bits and, in its top bit, a mark for the writes of a sync.
 pool takes the responses whose tag index falls in its own stack range and
 registers them before use.
 
-6.3 Allocation rules
---------------------
+4 Allocation rules
+==================
 
 Each pool keeps, per partition *p*, the use *u*, and the differences
 *R* − *u*, *Q* − *H* − *u* and *Q* − *u* as signed counters, so that every
@@ -168,8 +172,8 @@ per cycle, to list ``list``: for frames the pointers (``base`` + *i*)·8, for
 chunks ``base`` + *i*, each chunk to the half of its address. A list above
 16 is taken as the shared list. The push changes no use counter.
 
-6.4 Growth frame offers
------------------------
+5 Growth frame offers
+=====================
 
 For each partition the frame pool registers, every cycle, the stack a
 growth allocation would pop and whether the plan allows it.
@@ -186,8 +190,8 @@ Note that ``mdc_alloc_frame_take_i`` and ``mdc_alloc_frame_part_i`` reach
 the pop select and the engine grant of the frame pool in the same cycle.
 They should come from flops in ``svr_mdc``.
 
-6.5 Configuration changes
--------------------------
+6 Configuration changes
+=======================
 
 A change of any quota or reservation of a pool, a stack stop, and reset
 start a recomputation of that pool. The pool stops its pops and pushes, and
@@ -198,8 +202,8 @@ and transfers already in flight complete. This keeps every wide add in its
 own cycle, and the counters are exact whenever no recomputation runs (the
 checker asserts it).
 
-6.6 Sync
---------
+7 Sync
+======
 
 While ``csr_alloc_sync_req_i`` is high the pools stop their pops and
 pushes, wait for transfers in flight, and then write every line on chip to
@@ -209,8 +213,8 @@ is answered, ``alloc_csr_sync_done_o`` pulses once, and a new sync starts
 only after the request has been low. Stack *s* then holds ``count``
 entries at entries 0 to ``count`` − 1.
 
-6.7 Stack errors
-----------------
+8 Stack errors
+==============
 
 A fill, spill or sync write answered with an error stops that stack. Every
 entry it still holds, in DRAM and on chip, is counted in its lost count,
@@ -220,8 +224,8 @@ the DRAM byte address of the line (a queue of four per pool, and a report
 that finds the queue full is dropped). For each pool, free plus charged plus
 lost entries equal the entries pushed, in every cycle.
 
-6.8 Bounds
-----------
+9 Bounds
+========
 
 Let *W* be the cycles the scheduler takes to accept a lane request and *D*
 the cycles from acceptance to the response. The following table gives the
@@ -246,8 +250,8 @@ cycle. A refusal needs no entry and is answered in two cycles. The unit
 testbench's slowest allocation under 80 to 200 cycles of latency and 30 %
 lane acceptance was 167 cycles (``spill_fill``).
 
-6.9 Verification
-----------------
+10 Verification
+===============
 
 The unit testbench (``dv/alloc``) drives both engines, three free sources,
 frame takes, range pushes and syncs, and answers the lane from a DRAM model

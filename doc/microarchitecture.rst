@@ -90,10 +90,11 @@ older queued write, and through ``ldec_hif_wr.credit`` when the write needs
 no data access. One partition's writes therefore never hold the host path
 at the ``svr_msch`` input.
 
-2.3 Placement in this release
------------------------------
+2.3 Placement outside tiered regions
+------------------------------------
 
-The modify slot (``svr_plc``) decides per operation:
+The modify slot (``svr_plc``) decides per operation as follows. Tiered
+pages are placed as section 6 describes.
 
 =================  ==================  ===========================================================
 Region mode        Operation           Placement
@@ -521,3 +522,23 @@ ErrCmd        page clear given up                   descriptor DRAM address
 Placement of tiered pages, the page-move operations of the copy engines
 and their lock slots, and the page clear of tiered pages are described in
 section 6.
+
+.. include:: mdc_tiered.rst
+
+7 Tiered-Mode Units
+===================
+
+The allocator, the copy engines with repack, the tiering unit and the
+regulator each have a document of their own. The following table lists
+them.
+
+==================  ===================  ==================================================
+Unit                Document             Contents
+==================  ===================  ==================================================
+``svr_alloc``       ``alloc.rst``        pools, stacks and top buffers, allocation rules,
+                                         frame offers, sync, stack errors, bounds
+``svr_copy``,       ``move.rst``         move sequence, line buffer and packer, recopy,
+``svr_rpk``                              commit, fence and deferred free, repack slots
+``svr_tier``        ``tier.rst``         sweep rings, clock sweep, lap rule, promotion queue
+``svr_qos``         ``qos.rst``          token buckets, grant classes, background charge
+==================  ===================  ==================================================

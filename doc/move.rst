@@ -1,6 +1,6 @@
-=============================
-Page-Copy Engine and Repack
-=============================
+=====================================
+Svir-IMC Page-Copy Engine and Repack
+=====================================
 
 1 Copy Engine
 =============

@@ -1,6 +1,6 @@
-=========================
+============================
 Svir-IMC Partition Regulator
-=========================
+============================
 
 1 Design
 ========

@@ -1,6 +1,6 @@
-===========================
-svr_tier Microarchitecture
-===========================
+=================
+Svir-IMC Tiering
+=================
 
 1 Design
 ========
