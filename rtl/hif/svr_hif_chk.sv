@@ -80,7 +80,11 @@ module svr_hif_chk
     input logic [     NumPart-1:0][WrTrkW:0] wr_pool_used,
     input logic [     NumPart-1:0][WrTrkW:0] wr_pool_min,
     input logic [       PartW-1:0]           wr_pool_req,
-    input logic [WrTrkW+PartW+1:0]           wr_pool_others
+    input logic [WrTrkW+PartW+1:0]           wr_pool_others,
+    input logic [NumRdTrk-1:0]               rd_in_flight,
+    input logic [NumRdTrk-1:0]               rd_free,
+    input logic [NumWrTrk-1:0]               wr_in_flight,
+    input logic [NumWrTrk-1:0]               wr_free
 );
 
   localparam int unsigned SeqW = 32;
@@ -248,6 +252,12 @@ module svr_hif_chk
 
   a_credit_total :
   assert property (@(posedge clk_i) !rst_ni || credit_total <= 7'(WrqHostMax));
+
+  // A tracker counted in flight for its region is one that is allocated
+  a_rd_flight_alloc :
+  assert property (@(posedge clk_i) !rst_ni || (rd_in_flight & rd_free) == '0);
+  a_wr_flight_alloc :
+  assert property (@(posedge clk_i) !rst_ni || (wr_in_flight & wr_free) == '0);
 
   a_lcmp_stable :
   assert property (@(posedge clk_i) !rst_ni || !lcmp_wait_q
@@ -434,5 +444,9 @@ bind svr_hif svr_hif_chk u_chk (
     .wr_pool_used        (u_pool_wr.used_q),
     .wr_pool_min         (u_pool_wr.part_min_i),
     .wr_pool_req         (u_pool_wr.req_part_i),
-    .wr_pool_others      (u_pool_wr.others_now)
+    .wr_pool_others      (u_pool_wr.others_now),
+    .rd_in_flight        (u_disp.rd_flight_q),
+    .rd_free             (u_pool_rd.free_q),
+    .wr_in_flight        (u_disp.wr_flight_q),
+    .wr_free             (u_pool_wr.free_q)
 );
