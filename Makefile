@@ -35,8 +35,10 @@ lint:
 # ----------------------------------------------------------------------------
 # test
 # ----------------------------------------------------------------------------
-test:
-	@bash scripts/run_tests.sh $(TESTS)
+# The top-level testbench is built once, ahead of its tests, which then run
+# side by side
+test: tb-build
+	@TEST_PAR_GROUPS=tb bash scripts/run_tests.sh $(TESTS)
 
 # ----------------------------------------------------------------------------
 # elab

@@ -3,7 +3,7 @@
 # run_tests.sh : run every registered test and summarize
 # ============================================================================
 # Tests of one unit share a simulation binary, so they run in a group named
-# by the test's prefix, whose first test builds it; groups run side by side. A test
+# by the test's prefix; groups run side by side. A test
 # listed in dv/known_failures.txt still runs and is reported, but its failure
 # does not fail the run. Any other failure does.
 set -u
@@ -53,25 +53,25 @@ for t in "$@"; do
   rm -f "build/logs/$t.status"
 done
 
-# The first test of a group builds the group's binary; the others then run
-# side by side, a few at a time
+# Tests of a group listed in TEST_PAR_GROUPS share a binary that the caller
+# has built already, so they run side by side, a few at a time; any other
+# group runs its tests one after another, and its first test builds.
 run_group() {
-  local first=1 t
-  for t in $1; do
-    if [[ $first -eq 1 ]]; then
-      run_one "$t"
-      first=0
-      continue
-    fi
-    while [[ $(jobs -rp | wc -l) -ge $group_par ]]; do sleep 1; done
-    run_one "$t" &
-  done
-  wait
+  local g=$1 t
+  if [[ " ${TEST_PAR_GROUPS:-} " == *" $g "* ]]; then
+    for t in ${group_tests[$g]}; do
+      while [[ $(jobs -rp | wc -l) -ge $group_par ]]; do sleep 1; done
+      run_one "$t" &
+    done
+    wait
+  else
+    for t in ${group_tests[$g]}; do run_one "$t"; done
+  fi
 }
 
 for g in "${order[@]}"; do
   while [[ $(jobs -rp | wc -l) -ge $groups_max ]]; do sleep 1; done
-  run_group "${group_tests[$g]}" &
+  run_group "$g" &
 done
 wait
 
