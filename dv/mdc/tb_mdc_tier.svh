@@ -136,8 +136,10 @@
         e.cause = NackMove;
         counted = 0;
       end else if (new_cls <= old_cls) begin
+        // the written line's own class travels on; the layout class is in
+        // the descriptor, and svr_ldec stores the line in its form
         e.place = old_cls == 0 ? PlaceNone : PlacePacked;
-        e.cls   = ClassW'(old_cls);
+        e.cls   = ClassW'(new_cls);
         if (own >= 0) e.d.slot[own].valid = 0;
         e.dirty = locked;
       end else if (own >= 0) begin
@@ -581,6 +583,25 @@
     t_eng(1, t_eop(LopAbort, 1, pa, 4), r);
     t_expect_status(r, EngOk, "abort");
     t_unlock(pa);
+
+    // an abort after a copy error poisons the page in its old layout, and the
+    // poison is seen by the next host read and by the next lock
+    begin
+      svr_eop_t            o;
+      logic [MemLineW-1:0] px;
+      px = t_line(13);
+      t_preset(px, t_uncomp(4, 22));
+      t_lock(1, px, 4);
+      o        = t_eop(LopAbort, 1, px, 4);
+      o.poison = 1'b1;
+      t_eng(1, o, r);
+      t_expect_status(r, EngOk, "poisoning abort");
+      t_unlock(px);
+      tm[px].poison = 1;
+      t_host(LopRead, px, 2, 0, 4, "read of a page poisoned by an abort");
+      t_eng(1, t_eop(LopLock, 1, px, 4), r);
+      t_expect_status(r, EngPoison, "lock of a page poisoned by an abort");
+    end
 
     // engine 0 moves page a: copy every line, a host write dirties line 3
     t_lock(0, pa, 4);

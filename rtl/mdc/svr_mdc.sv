@@ -606,8 +606,9 @@ module svr_mdc
     endcase
     own = s2_req_q.mshr;
     eng_op = s2_req_q.kind == KindEng;
-    // commits and sweep look-ups may change the descriptor
-    eng_wr = eng_op && (lop.op == LopCommit || lop.op == LopAge);
+    // commits, sweep look-ups and poisoning aborts may change the descriptor
+    eng_wr = eng_op && (lop.op == LopCommit || lop.op == LopAge ||
+                        (lop.op == LopAbort && s2_req_q.poison));
     evict_wb = way_valid[victim_way] && way_dirty[victim_way];
     need_mshr = !(s2_req_q.kind == KindClear && !s2_req_q.tiered);
     res_ok         = victim_ok && (!evict_wb || wb_free_any) &&

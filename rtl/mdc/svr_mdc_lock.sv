@@ -129,6 +129,7 @@ module svr_mdc_lock
       req_o[g].eng           = EngW'(g);
       req_o[g].hold          = head[g].hold;
       req_o[g].force_age     = head[g].force_age;
+      req_o[g].poison        = head[g].poison;
       req_o[g].block         = blocking[g];
       req_o[g].cop.lop.op    = head[g].op;
       req_o[g].cop.lop.trk   = TrkW'({head[g].eng, head[g].slot});
@@ -268,13 +269,19 @@ module svr_mdc_lock
         LopAbort: begin
           wake_o   = 1'b1;
           slot_act = own ? SlotRelease : SlotKeep;
+          if (own && m_req_i.poison) begin
+            d.poison = 1'b1;
+            change_o = 1'b1;
+          end
         end
         LopAge: begin
           if (m_req_i.fail) begin
             rsp_o.status = EngKeep;
           end else if (!(m_desc_i.tier && m_desc_i.part == m_req_i.cop.lop.part && m_desc_i.ring)) begin
+            // The ring bit of another partition's uncompressed page belongs
+            // to that partition's ring entry and is left alone.
             rsp_o.status = EngStale;
-            if (m_desc_i.ring && !(m_desc_i.tier && m_desc_i.part == m_req_i.cop.lop.part)) begin
+            if (m_desc_i.ring && !m_desc_i.tier) begin
               d.ring   = 1'b0;
               change_o = 1'b1;
             end

@@ -79,6 +79,7 @@ package svr_mdc_pkg;
     logic [EngW-1:0]   eng;     // engine of a KindEng op
     logic              hold;    // lock: hold from the start
     logic              force_age;
+    logic              poison;  // abort: poison the page in its old layout
     logic              tiered;  // clear: tiered region
     logic              last;    // poison or clear: give up rather than fetch again
     logic              block;   // engine op held in its queue until the hit stage passes it

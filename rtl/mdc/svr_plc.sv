@@ -208,7 +208,9 @@ module svr_plc
         nack_cause_o = NackMove;
         counted      = 1'b0;
       end else if (new_cls <= cur_cls) begin
-        mop_o.cls   = cur_cls;
+        // svr_ldec takes the layout class from the descriptor and stores the
+        // line in the form of that class, which depends on the new class
+        mop_o.cls   = new_cls;
         mop_o.place = cur_cls == '0 ? PlaceNone : PlacePacked;
         for (int unsigned k = 0; k < NumSlots; k++) begin
           if (own_slot[k]) begin

@@ -27,9 +27,13 @@ The following table lists what this release does.
 | Same-line hazard ordering, read-merge of partial writes | built and tested |
 | Bypass regions | built and tested |
 | Compress-in-place regions: per-line compression (zero, repeat, six base-plus-delta forms), 1,024-descriptor 8-way non-blocking cache with write-back | built and tested |
-| Downstream scheduler: 128 read and 64 write entries, same-row runs, watermark drain, read-after-write forwarding, per-partition write-queue share | built and tested |
-| Registers: staged region commit, partition configuration, error log, interrupt, flush and page-clear commands, per-partition counters | built and tested |
-| Tiered regions, allocator, tiering, repack, regulator | not built; specified in `doc/interface.rst` section 12 |
+| Downstream scheduler: 128 read and 64 write entries in five client lanes, same-row runs, watermark drain, read-after-write forwarding, per-partition write-queue share, in-share, excess and background priorities | built and tested |
+| Tiered regions: uncompressed and compressed tiers, inflation slots, first-write frame allocation, hotness, page clear | built, unit-tested; some top-level tests fail (known issues) |
+| Allocator: frame and chunk pools with 17 free lists each, DRAM stacks with on-chip tops, quotas, reservations, move headroom, chunk halves, free-range push, sync | built, unit-tested, bounded proof |
+| Page moves: lock, copy, dirty recopy, commit and abort in the descriptor cache, one copy engine each in `svr_tier` (promotion, demotion) and `svr_rpk` (repack) | built, unit-tested; some top-level tests fail (known issues) |
+| Tiering: per-partition sweep rings in DRAM, clock sweep with watermarks and forced laps, promotion queue | built, unit-tested |
+| Regulator: host and background token buckets per partition, hard and work-conserving modes | built, unit-tested, minimum-grant proof |
+| Registers: staged region commit, partition, pool and tiering configuration, error log, interrupt, flush, page-clear, free-range push and sync commands, per-partition counters | built and tested |
 
 ## Layout
 
@@ -38,9 +42,9 @@ The following table lists what this release does.
 | `rtl/` | RTL, one folder a unit, `.f` file lists (`rtl/svr_imc.f` is the design, `rtl/svr_chk.f` the bound checkers) |
 | `include/` | register header for software (`svr_regs.h`) and its SystemVerilog twin (`svr_regs.svh`) |
 | `dv/` | C reference model (`dv/model`), top-level testbench (`dv/tb`, `dv/common`), unit testbenches, mutant table (`dv/mutants`), known failures |
-| `doc/` | `interface.rst` (ports, registers, ordering, formats, errors), `microarchitecture.rst`, `design_review.rst`, `protocol_models.rst`, `formal.rst`, `physical.rst` |
+| `doc/` | `interface.rst` (ports, registers, ordering, formats, errors), `microarchitecture.rst` with the unit documents `alloc.rst`, `move.rst`, `tier.rst`, `qos.rst`, `mdc_tiered.rst`, `design_review.rst`, `protocol_models.rst`, `formal.rst`, `physical.rst` |
 | `model/` | Murphi models of page moves and of the descriptor pipeline |
-| `formal/` | SymbiYosys proof of the host port's hazard ordering |
+| `formal/` | SymbiYosys proofs: host-port hazard ordering, allocator ownership and conservation, regulator minimum grant |
 | `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
 
 ## Use
@@ -68,23 +72,32 @@ that measured it.
 
 | Item | Result | Target | Measured by |
 |---|---|---|---|
-| Random 64-byte reads, bypass, 80 cycles downstream | 1.000 lines per cycle, 117 cycles AR to R | at least 0.9 | `make test-tb_throughput` |
-| Random 64-byte reads, compress in place, descriptors cached | 1.000 lines per cycle, 112.9 cycles average AR to R | at least 0.9 | `make test-tb_throughput` |
-| Reads of three partitions while a fourth streams slow writes | 99.1% of their rate with it idle | at least 95% | `make test-tb_wq_share` |
-| Descriptor updates, writes to one page | 1.000 per cycle | 1 per cycle | `make test-mdc_update_rate` |
-| Compressor | 1 line per ready cycle, 3 cycles | 1 line per cycle, 3 stages | `make test-lcmp_backpressure` |
-| Scheduler row hits against first come, first served | 0.79 against 0.25 | \- | `make test-msch_runs` |
-| Scheduler read issue on a read stream | 1.000 per cycle | 1 per cycle | `make test-msch_stream` |
+| Random 64-byte reads, bypass, 80 cycles downstream | 1.000 lines per cycle, 115 cycles AR to R | at least 0.9 | `make test-tb_throughput` |
+| Random 64-byte reads, compress in place, descriptors cached | 1.000 lines per cycle, 110.9 cycles average AR to R | at least 0.9 | `make test-tb_throughput` |
+| Reads of three partitions while a fourth streams slow writes | 99.3% of their rate with it idle | at least 95% | `make test-tb_wq_share` |
+| Isolation: worst 10,000-cycle window of 15 partitions against their minimum share, partition 0 streaming into a tiered region | at least 100.7% of the minimum for every partition | at least 95% | `make test-tb_qos_isolation` |
+| Isolation: 99th-percentile read latency rise of those partitions | 23% to 62% (138 cycles idle, 170 to 223 streaming); 14 of 15 miss | at most 25% | `make test-tb_qos_isolation` |
+| Compressed-tier read over uncompressed-tier read, descriptor hit, one read at a time | +0 / +1 / +1 cycles maximum (one-beat, two-beat in a chunk, two-beat across chunks) | at most 8 | `make test-tb_tier_latency` |
+| The same under moderate load | +20 / +21 / +22 cycles maximum | \- | `make test-tb_tier_latency` |
+| Hard partition at 100 lines per 1,024 cycles | 802 lines in 8 periods | within the rate | `make test-tb_qos_change` |
+| Moves with a background bucket of 40 per 1,024 cycles | one move per 4,012 to 4,216 cycles | one per 4,096 | `make test-tb_qos_bg` |
+| Descriptor updates: one page, 8 pages, 512 random pages, 32 pages of one bank | 1.000, 1.000, 1.000, 0.702 per cycle | 1 per cycle | `make test-mdc_update_rate` |
+| AR to dispatch in the host port | 8 cycles | \- | `make test-hif_perf` |
+| Page demotion, promotion in the copy engine alone | 242 and 255 cycles | \- | `make test-move_rate` |
 | Page-move message model | 5,617,010 states, passes; copy without the DR-2 fix fails | \- | `make model` |
 | Descriptor pipeline model | 1,636,541 states, passes; copy without the drain guard fails | \- | `make model` |
 | Hazard ordering of the host port | proved unbounded (abc pdr) at 2 read and 2 write trackers; planted faults fail | \- | `make formal` |
-| Mutants | 30 drawn, 28 killed, 2 waived with reasons | survivors tested or waived, at most 2 waived | `make mutants` |
+| Allocator ownership and conservation | bounded proof passes at depth 15 (one frame pool, 2 partitions, 2-entry lines); planted fault fails | \- | `make formal-alloc` |
+| Regulator minimum grant | proved unbounded (abc pdr) at 3 partitions: a work-conserving partition with tokens and a ready request waits at most 2 dispatch slots; planted faults fail | \- | `make formal-qos` |
+| Mutants | MUTANT_LINE | survivors tested or waived, at most 2 waived | `make mutants` |
+
+SYNTH_SECTION
 
 The design is far past 40,000 cells, so `make pnr` takes it unit by unit at
 full size from one configuration and one constraint file (`syn/config.mk`,
-`syn/constraint.sdc`), on ASAP7 at 2,222 ps. The following table gives what
-was reached in this release (`make pnr`; details in `doc/physical.rst`).
-No unit passes every check yet.
+`syn/constraint.sdc`), on ASAP7 at 2,222 ps. `make pnr` was not run in this
+release; the following table gives what the previous release reached
+(details in `doc/physical.rst`). No unit passes every check yet.
 
 | Unit | Cells | Reached | Worst setup WC / BC (ps) | Worst hold WC / BC (ps) |
 |---|---|---|---|---|
@@ -95,68 +108,84 @@ No unit passes every check yet.
 
 ## Known issues
 
-Each line names a missing feature, a failing check or a missed target, and
-its reason.
+Each line names a failing check, a missed target or a weakness, and its
+reason where it is known.
 
-- Tiered mode and the units behind it (allocator, tiering, repack, regulator)
-  are not built. A region commit in tiered mode is refused as a command
-  error, the free-range push command is refused, and the partition token,
-  frame and chunk registers and the tiering and pool registers are stored
-  with no effect. The counters of background lines, frames and chunks read
-  zero. Until the regulator exists, every partition is granted at in-share
-  priority.
-- The isolation target and the compressed-tier latency target apply to
-  tiered mode and are not measured. The allocator proofs and the regulator's
-  minimum-grant proof are not written.
-- The coverage stage (90% of lines and branches) is not run yet.
+- Top-level tests of tiered mode that fail, listed in `dv/known_failures.txt`
+  and run in every `make test`:
+  - `tb_tier_random` and `tb_tier_mode_change`: host writes stay open past
+    the completion bound (20,000 cycles) while pages are moved and swept,
+    a hang of parked writes whose cause is not isolated.
+  - `tb_tier_promote_demote` and `tb_tier_slots_repack`: the host port's
+    write-credit count exceeds the scheduler's 48 host entries (assertion
+    `a_credit_total`), so a credit is returned twice on some NACK or
+    placement path of tiered writes; `tb_tier_rsv_quota_change` stops on
+    the scheduler's matching assertion `a_host_write_ready`.
+  - `tb_tier_quota_park`: a first write with no frame left is not answered
+    SLVERR after the forced lap.
+  - `tb_tier_rsv_refuse`: a partition beside a raised reservation holds no
+    frame where the test expects 10.
+  - `tb_tier_free_push`: the test pushes entries to a partition's own list
+    before raising its reservation, so the rebalancer moves them to the
+    shared list first; the specification does not bound when rebalancing
+    ends, and the test expects it done at its check.
+  - `tb_tier_cx_late_write`: the demotion of the counterexample never copies
+    line 63 while the memory port holds AWREADY low.
+  - `tb_qos_isolation`: the 99th-percentile read latency of 14 of the 15
+    partitions rises by 23% to 62% while partition 0 streams, against 25%.
+  - `tb_tier_latency`: under moderate load, compressed-tier reads add up to
+    22 cycles; the load of this test keeps uncompressed reads in open rows,
+    so the comparison is biased, and the one-at-a-time run meets the target.
+- The isolation test's partition 0 issued fewer writes than intended (its
+  writes stall for long spells), so its stress is lighter than the
+  requirement's case.
 - The hazard-ordering proof covers `svr_hif_haz` alone at reduced size, under
-  assumptions about `svr_hif` that are not themselves proved; its release
-  and retire bounds are proved only at that size (`doc/formal.rst`).
-- `make synth` of the whole design was not completed in this release, so
-  timing is known only per unit (`doc/physical.rst`).
-- `make pnr` fails: `svr_lcmp` misses hold at the fast corner by 2.9 ps
-  after two attempts; `svr_ldec` misses hold by 160 ps at its RAM write
-  ports, which take unit inputs without a flop between, and stopped in clock
-  tree synthesis after two attempts; `svr_csr` stopped in detailed routing
-  for time and memory; `svr_mdc`, `svr_hif` and `svr_msch` were only
-  synthesized. The gate-level test of the synthesized netlist is not run.
-- Read latency in a bypass region is 117 cycles at 80 cycles downstream,
-  against about 95 in the plan's budget. Admission to dispatch in `svr_hif`
-  takes 11 cycles. The throughput target is met.
-- A write burst of more than one beat needs a write-tracker maximum of at
-  least 2, because the burst keeps its first line's tracker until B. The
-  reserved-minimum check at admission lags a cycle, so admission can stop
-  one read or two write trackers early.
-- A request held for a region commit that falls outside the new entry gets
-  DECERR, but that DECERR is not written to the error log.
-- A host write error is logged with partition and region 0, because the
-  write context carries only the descriptor line.
-- Descriptor cache: a poison whose descriptor fetch fails every time is
-  retried forever and blocks poisons queued behind it; the write-back error
-  handler always takes the lowest errored entry; a page clear of a
-  descriptor whose set is fully pinned is retried forever. Descriptor
-  updates spread over eight pages run at 0.857 per cycle and over 32 pages
-  of one bank at 0.525 per cycle (`make test-mdc_update_rate`).
-- Scheduler: when two queued host writes merge, the older one gets no
-  response on the write-response broadcast; after the age limit the lowest
-  entry index goes first rather than the oldest; a run can exceed the run
-  cap by 3; the completion bound of `doc/microarchitecture.rst` section 4
-  was not re-derived after the forwarding changes. A host write launch
-  still beats a forward on the write-data port.
-- `tb_wq_share` runs with 480 cycles of downstream latency, outside the
-  conditions of the completion bound, so that test does not check the bound.
+  assumptions about `svr_hif` that are not themselves proved. The allocator
+  proof is bounded at depth 15, too shallow to reach a stack fill or spill,
+  which only simulation checks. `abc pdr` did not converge on it.
+- The coverage stage (90% of lines and branches) is not run.
+- `make pnr` was not run in this release. The previous release's results
+  stand in the table above and its failures stand: `svr_lcmp` misses hold at
+  the fast corner by 2.9 ps, `svr_ldec` stopped in clock tree synthesis (its
+  RAM write ports are now registered, which was the cause), `svr_csr`
+  stopped in detailed routing, and the other units were only synthesized.
+  The gate-level test of the synthesized netlist is not run.
+- Read latency in a bypass region is 115 cycles at 80 cycles downstream,
+  against about 95 in the plan's budget. The throughput target is met.
+- Unit sizes: `svr_hif` synthesizes to 238,315 cells (246,665 before),
+  dominated by 384 42-bit comparators of the hazard table, which a second
+  ordering port per cycle requires; `svr_msch` was 226,598 cells before its
+  five lanes and was not synthesized alone afterwards. Neither was shrunk
+  to what its storage explains.
+- Files over the style's size: `svr_mdc.sv` (about 1,350 lines),
+  `svr_alloc_pool.sv`, `svr_msch_wrq.sv`, `svr_copy.sv`,
+  `svr_tier_ring.sv`, `svr_alloc_stack.sv` are not split.
+- Descriptor updates to 32 pages of one bank run at 0.702 per cycle, limited
+  by the one-port bank once the update buffer is full.
+- Copy engines hold three scheduler write entries each, so a move writes at
+  most three beats at a time; a demotion takes about 250 cycles in the
+  engine's own test.
+- The allocator charges stack traffic of the shared lists to partition 0 in
+  `CNT_0_BG_LINES`; its error queue holds four reports per pool and drops a
+  fifth (the stack still stops and counts its entries lost); every quota or
+  reservation write stalls that pool for 21 cycles.
+- The tiering unit runs one sweep look-up at a time; a queued promotion of a
+  partition without background tokens blocks the promotions behind it; ring
+  base and size may only change while the ring is empty.
+- The scheduler's `AGE_MAX` may be written only while its queues are empty,
+  because the age order is kept in per-client FIFOs.
+- A scheduler merge answers the older host write at the merge; if the merged
+  write later gets SLVERR, only the newer write's page is poisoned.
 - The reference model leaves a line unknown after a region remap if it was
-  written, does not check the padding bytes of a home slot, and restarts
-  from DRAM after a mid-traffic reset, so writes answered before a reset are
-  not checked.
-- Two mutants are waived in `dv/mutants/mutants.tsv`, each with its reason
-  (one equivalent by reasoning, not proved by eqy; one that only changes
-  stall timing).
-- `.ci/run` took 10 minutes 22 seconds on a clean clone on an 8-core
-  machine, about the ten minutes it aims at; a 2-core machine takes longer,
-  mostly in the Verilator builds of the top-level testbench and the mutant
-  copies.
-- The Murphi pipeline model takes about three minutes on eight cores and
-  may pass five minutes on two cores. The message model leaves out hotness,
+  written, does not check the padding bytes of a home slot, restarts from
+  DRAM after a mid-traffic reset, and cannot preload compressed pages that
+  software laid out, because the specification gives no way to charge such
+  storage.
+- Two mutants are waived in `dv/mutants/mutants.tsv`, each equivalent by
+  reasoning and not proved by eqy. Four rows left the table because their
+  lines are gone after this release's changes.
+- `make model` was not rerun; the message model leaves out hotness,
   multi-chunk layouts, host-write errors and region changes
   (`doc/protocol_models.rst`).
+- `.ci/run` took CI_TIME on a clean clone on an 8-core machine, against the
+  ten minutes it aims at; a 2-core machine takes longer.
