@@ -117,10 +117,15 @@ reason where it is known.
     the completion bound (20,000 cycles) while pages are moved and swept,
     a hang of parked writes whose cause is not isolated.
   - `tb_tier_promote_demote` and `tb_tier_slots_repack`: the host port's
-    write-credit count exceeds the scheduler's 48 host entries (assertion
-    `a_credit_total`), so a credit is returned twice on some NACK or
-    placement path of tiered writes; `tb_tier_rsv_quota_change` stops on
-    the scheduler's matching assertion `a_host_write_ready`.
+    write-credit count underflows (assertion `a_credit_total`), and
+    `tb_tier_rsv_quota_change` stops on the scheduler's matching assertion
+    `a_host_write_ready`. A compressed-tier line rewritten in place across
+    a beat boundary is written as two beats, which take two scheduler write
+    entries and return two credits, while the host port takes one credit
+    per write line. This cause was found by reading the RTL and is not yet
+    confirmed by a directed test. The fix (two credits for a tiered write,
+    the unused one returned with the completion or the NACK) spans
+    `svr_hif` and `svr_ldec` and is not made.
   - `tb_tier_quota_park`: a first write with no frame left is not answered
     SLVERR after the forced lap.
   - `tb_tier_rsv_refuse`: a partition beside a raised reservation holds no
