@@ -142,3 +142,34 @@ The following are not proved.
   does not elaborate with a one-bit line.
 - Reset during traffic, and the line outputs ``rd_line_o`` and
   ``wr_line_o``.
+
+2 Allocator Ownership and Conservation
+======================================
+
+``make formal-alloc`` checks ``svr_alloc_pool`` and ``svr_alloc_stack`` of
+the frame pool at two partitions, one copy engine, 3-bit entries and
+two-entry stack lines, with a model of the scheduler lane that answers at any
+time with any response and keeps the lines written to it. A bitmap over all
+entries asserts that no entry is handed out while it is allocated or free,
+and the proof also asserts conservation (free plus allocated plus lost
+equals pushed) and use within quota. The same properties are concurrent
+assertions in ``svr_alloc_chk``, which every allocator test runs.
+
+The proof is bounded. Bounded model checking passes at depth 15 in about
+40 seconds, and deeper tasks run directly with sby pass at depth 17 (about
+20 minutes) and, with two engines and 4-bit entries, at depth 14. Reset and
+the first recomputation take 8 of the 15 cycles, so no stack fill or spill
+completes inside the proof; those are checked in simulation only. ``abc
+pdr`` did not converge. A planted fault, a pop that leaves the top entry
+valid, fails at step 11. Details are in the allocator document.
+
+3 Regulator Minimum Grant
+=========================
+
+``make formal-qos`` proves on a harness of the real ``svr_hif_grant`` and
+``svr_qos`` at three partitions that a work-conserving partition holding
+tokens with a ready request waits at most NumPart − 1 dispatch slots (two at
+this size). ``abc pdr`` proves it unbounded. Tightening the bound by one
+fails, and so does freezing the round-robin pointer. The same property runs
+as a concurrent assertion in ``svr_qos_chk`` at 16 partitions in every
+regulator test, where the longest wait seen is 15 slots.
