@@ -748,7 +748,8 @@
     svr_desc_t           d;
     t_setup();
     for (int i = 0; i < 8; i++) pg[i] = t_line(40 + i);
-    // 0: another partition's uncompressed page with the ring bit: stale, kept
+    // 0: another partition's uncompressed page with the ring bit: stale, and
+    // its ring bit is left to that partition's ring entry
     t_preset(pg[0], t_uncomp(2, 50));
     // 1: compressed page with the ring bit: stale, ring bit cleared
     d = t_comp(1, 2, 40);
@@ -776,7 +777,6 @@
     t_eng(0, t_eop(LopAge, 0, pg[0], 1), r);
     t_expect_status(r, EngStale, "age of another partition's page");
     if (r.desc != tm[pg[0]]) fail("age: descriptor returned");
-    tm[pg[0]].ring = 0;
     t_eng(0, t_eop(LopAge, 0, pg[1], 1), r);
     t_expect_status(r, EngStale, "age of a compressed page");
     tm[pg[1]].ring = 0;
