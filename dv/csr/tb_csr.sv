@@ -1771,14 +1771,30 @@ module tb_csr;
     end
   end
 
-  // the model counts what the design samples at the next rising edge
+  // The design registers each event at the next rising edge and counts it
+  // at the edge after, and so does the model
+  bit               seen_rd;
+  bit               seen_wr;
+  logic [PartW-1:0] seen_disp_part;
+  bit               seen_beat;
+  bit               seen_narrow;
+  bit               seen_bg;
+  logic [PartW-1:0] seen_beat_part;
+
   always @(posedge clk) begin
     if (rst_n) begin
-      if (disp_valid && disp_op == LopRead) rd_lines_model[disp_part]++;
-      if (disp_valid && disp_op == LopWrite) wr_lines_model[disp_part]++;
-      if (beat_valid) bytes_model[beat_part] += beat_narrow ? 32 : 64;
-      if (beat_valid && beat_prio == PrioBg) bg_model[beat_part]++;
+      if (seen_rd) rd_lines_model[seen_disp_part]++;
+      if (seen_wr) wr_lines_model[seen_disp_part]++;
+      if (seen_beat) bytes_model[seen_beat_part] += seen_narrow ? 32 : 64;
+      if (seen_beat && seen_bg) bg_model[seen_beat_part]++;
     end
+    seen_rd        = rst_n && disp_valid && disp_op == LopRead;
+    seen_wr        = rst_n && disp_valid && disp_op == LopWrite;
+    seen_disp_part = disp_part;
+    seen_beat      = rst_n && beat_valid;
+    seen_narrow    = beat_narrow;
+    seen_bg        = beat_prio == PrioBg;
+    seen_beat_part = beat_part;
   end
 
   task automatic check_counters_quiet(input string what);

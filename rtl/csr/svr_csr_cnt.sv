@@ -48,6 +48,7 @@ module svr_csr_cnt
 
   logic clear;
   logic clear_hit_q;
+  logic clear_q;
   logic [NumPart-1:0] rd_event;
   logic [NumPart-1:0] wr_event;
   logic [NumPart-1:0] beat_event;
@@ -80,21 +81,54 @@ module svr_csr_cnt
 
   assign clear = wr_en_i && clear_hit_q;
 
-  always_comb begin
-    for (int p = 0; p < NumPart; p++) begin
-      rd_event[p]   = hif_disp_valid_i && hif_disp_op_i == LopRead && hif_disp_part_i == PartW'(p);
-      wr_event[p]   = hif_disp_valid_i && hif_disp_op_i == LopWrite && hif_disp_part_i == PartW'(p);
-      beat_event[p] = msch_csr_beat_valid_i && msch_csr_beat_part_i == PartW'(p);
-      bg_event[p]   = beat_event[p] && msch_csr_beat_prio_i == PrioBg;
+  // Events and the clear are registered first and applied one cycle later,
+  // so that the decode and the wide increments start at a flop. A clear
+  // drops the events of its own cycle from the register, and the counters
+  // read as zero in the cycle after it, before the registered clear lands.
+  logic             disp_rd_q;
+  logic             disp_wr_q;
+  logic [PartW-1:0] disp_part_q;
+  logic             beat_valid_q;
+  logic             beat_narrow_q;
+  logic             beat_bg_q;
+  logic [PartW-1:0] beat_part_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disp_rd_q     <= 1'b0;
+      disp_wr_q     <= 1'b0;
+      disp_part_q   <= '0;
+      beat_valid_q  <= 1'b0;
+      beat_narrow_q <= 1'b0;
+      beat_bg_q     <= 1'b0;
+      beat_part_q   <= '0;
+      clear_q       <= 1'b0;
+    end else begin
+      disp_rd_q     <= hif_disp_valid_i && hif_disp_op_i == LopRead && !clear;
+      disp_wr_q     <= hif_disp_valid_i && hif_disp_op_i == LopWrite && !clear;
+      disp_part_q   <= hif_disp_part_i;
+      beat_valid_q  <= msch_csr_beat_valid_i && !clear;
+      beat_narrow_q <= msch_csr_beat_narrow_i;
+      beat_bg_q     <= msch_csr_beat_prio_i == PrioBg;
+      beat_part_q   <= msch_csr_beat_part_i;
+      clear_q       <= clear;
     end
   end
 
-  assign beat_units = msch_csr_beat_narrow_i ? 2'd1 : 2'd2;
+  always_comb begin
+    for (int p = 0; p < NumPart; p++) begin
+      rd_event[p]   = disp_rd_q && disp_part_q == PartW'(p);
+      wr_event[p]   = disp_wr_q && disp_part_q == PartW'(p);
+      beat_event[p] = beat_valid_q && beat_part_q == PartW'(p);
+      bg_event[p]   = beat_event[p] && beat_bg_q;
+    end
+  end
+
+  assign beat_units = beat_narrow_q ? 2'd1 : 2'd2;
 
   // ==========================================================================
   // Counters
   // ==========================================================================
-  // A clear drops the events of its own cycle
   for (genvar p = 0; p < NumPart; p++) begin : g_part
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -102,7 +136,7 @@ module svr_csr_cnt
         wr_lines_q[p] <= '0;
         bg_lines_q[p] <= '0;
         units_q[p]    <= '0;
-      end else if (clear) begin
+      end else if (clear_q) begin
         rd_lines_q[p] <= '0;
         wr_lines_q[p] <= '0;
         bg_lines_q[p] <= '0;
@@ -138,11 +172,11 @@ module svr_csr_cnt
     rd_data_o = '0;
     if (rd_in_range) begin
       unique case (rd_reg)
-        CntRdLines: rd_data_o = rd_lines_q[rd_part];
-        CntWrLines: rd_data_o = wr_lines_q[rd_part];
-        CntBytesLo: rd_data_o = rd_bytes[31:0];
-        CntBytesHi: rd_data_o = bytes_hi_q[rd_part];
-        CntBgLines: rd_data_o = bg_lines_q[rd_part];
+        CntRdLines: rd_data_o = clear_q ? '0 : rd_lines_q[rd_part];
+        CntWrLines: rd_data_o = clear_q ? '0 : wr_lines_q[rd_part];
+        CntBytesLo: rd_data_o = clear_q ? '0 : rd_bytes[31:0];
+        CntBytesHi: rd_data_o = clear_q ? '0 : bytes_hi_q[rd_part];
+        CntBgLines: rd_data_o = clear_q ? '0 : bg_lines_q[rd_part];
         CntFrames:  rd_data_o = 32'(alloc_used_frames_i[rd_part]);
         CntChunks:  rd_data_o = 32'(alloc_used_chunks_i[rd_part]);
         default:    rd_data_o = '0;
@@ -155,7 +189,7 @@ module svr_csr_cnt
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bytes_hi_q <= '0;
-    end else if (clear) begin
+    end else if (clear_q) begin
       bytes_hi_q <= '0;
     end else if (rd_en_i && rd_in_range && rd_reg == CntBytesLo) begin
       bytes_hi_q[rd_part] <= rd_bytes[BytesW-1:32];
