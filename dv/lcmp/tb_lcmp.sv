@@ -298,10 +298,59 @@ module tb_lcmp;
   end
 
   // ==========================================================================
+  // Test processes
+  // ==========================================================================
+  // Every test builds its stimulus from a process of its own, because the
+  // tasks a process calls are inlined by Verilator and the C++ build of one
+  // huge function takes far longer than that of several small ones. The start
+  // is a level rather than an event, because it is raised at time zero.
+  int unsigned seed_mix;
+  bit          tests_go;
+  bit          test_over;
+
+`define SVR_LCMP_TEST(NAME, CALL) \
+  initial begin \
+    wait (tests_go); \
+    if (test_name == NAME) begin \
+      CALL; \
+      test_over = 1'b1; \
+    end \
+  end
+
+  // zero, repeat, every family, and every form boundary
+  `SVR_LCMP_TEST("lcmp_directed", begin
+      add_write('0);
+      add_write({8{64'h0123_4567_89ab_cdef}});
+      add_write({8{64'h0}} | 512'h1);
+      add_boundaries();
+      for (int f = 0; f < FamCount; f++) begin
+        for (int i = 0; i < 50; i++) add_write(gen_line(line_family_e'(f)));
+      end
+      add_random(200);
+    end)
+  `SVR_LCMP_TEST("lcmp_random", begin
+      void'($urandom(seed_mix ^ 32'h1c0));
+      in_rate    = 70;
+      ready_rate = 70;
+      add_boundaries();
+      add_random(20000);
+    end)
+  `SVR_LCMP_TEST("lcmp_reset", begin
+      void'($urandom(seed_mix ^ 32'h3c5));
+      in_rate    = 100;
+      ready_rate = 80;
+      add_random(3000);
+    end)
+  `SVR_LCMP_TEST("lcmp_backpressure", begin
+      void'($urandom(seed_mix ^ 32'h2b7));
+      in_rate    = 100;
+      ready_rate = 60;
+      add_random(20000);
+    end)
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
-  int unsigned seed_mix;
-
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "lcmp_directed";
     if (!$value$plusargs("seed=%d", seed_mix)) seed_mix = 0;
@@ -314,41 +363,10 @@ module tb_lcmp;
     in_rate    = 100;
     ready_rate = 100;
 
-    unique case (test_name)
-      "lcmp_directed": begin
-        // zero, repeat, every family, and every form boundary
-        add_write('0);
-        add_write({8{64'h0123_4567_89ab_cdef}});
-        add_write({8{64'h0}} | 512'h1);
-        add_boundaries();
-        for (int f = 0; f < FamCount; f++) begin
-          for (int i = 0; i < 50; i++) add_write(gen_line(line_family_e'(f)));
-        end
-        add_random(200);
-      end
-      "lcmp_random": begin
-        void'($urandom(seed_mix ^ 32'h1c0));
-        in_rate    = 70;
-        ready_rate = 70;
-        add_boundaries();
-        add_random(20000);
-      end
-      "lcmp_reset": begin
-        void'($urandom(seed_mix ^ 32'h3c5));
-        in_rate    = 100;
-        ready_rate = 80;
-        add_random(3000);
-      end
-      "lcmp_backpressure": begin
-        void'($urandom(seed_mix ^ 32'h2b7));
-        in_rate    = 100;
-        ready_rate = 60;
-        add_random(20000);
-      end
-      default: fail("unknown test");
-    endcase
+    tests_go = 1'b1;
 
     repeat (3) @(posedge clk);
+    if (!test_over) fail("unknown test");
     rst_n <= 1'b1;
 
     if (test_name == "lcmp_reset") begin

@@ -766,6 +766,9 @@ module tb_mdc;
   `include "tb_mdc_tier.svh"
   `include "tb_mdc_tests.svh"
 
+  // ==========================================================================
+  // Run control
+  // ==========================================================================
   initial begin
     rst_n       = 1'b0;
     cycle       = 0;
@@ -798,7 +801,10 @@ module tb_mdc;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
-    run_test();
+    -> tests_go;
+    @(posedge clk);
+    if (!test_known) fail("unknown test");
+    wait (test_over);
     $display("%0d cycles", cycle);
     $display("TEST PASSED: %s", test_name);
     $finish;

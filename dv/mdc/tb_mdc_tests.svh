@@ -933,36 +933,51 @@
     // here; the one-bank phase of mdc_update_rate covers a full buffer
   endtask
 
-  task automatic run_test();
-    case (test_name)
-      "mdc_random":      test_random();
-      "mdc_random_err":  test_random_err();
-      "mdc_hit_miss":    test_hit_miss();
-      "mdc_evict":       test_evict();
-      "mdc_nack":        test_nack();
-      "mdc_fill_err":    test_fill_err();
-      "mdc_wb_err":      test_wb_err();
-      "mdc_walk_clear":  test_walk_clear();
-      "mdc_poison":      test_poison();
-      "mdc_update_rate": test_update_rate();
-      "mdc_reset":       test_reset();
-      "mdc_random_int":  test_random_int();
-      "mdc_wb_order":    test_wb_order();
-      "mdc_walk_traffic": test_walk_traffic();
-      "mdc_wb_err_remiss": test_wb_err_remiss();
-      "mdc_clear_traffic": test_clear_traffic();
-      "mdc_poison_fill_err": test_poison_fill_err();
-      "mdc_stall_same_page": test_stall_same_page();
-      "mdc_tier_place":  test_tier_place();
-      "mdc_tier_engine": test_tier_engine();
-      "mdc_tier_commit_poison": test_tier_commit_poison();
-      "mdc_tier_clear_locked": test_tier_clear_locked();
-      "mdc_tier_age":    test_tier_age();
-      "mdc_tier_hot":    test_tier_hot();
-      "mdc_tier_pipe_stall": test_tier_pipe_stall();
-      "mdc_poison_fetch_fail": test_poison_fetch_fail();
-      "mdc_clear_pinned": test_clear_pinned();
-      "mdc_wb_err_turns": test_wb_err_turns();
-      default:           fail("unknown test");
-    endcase
-  endtask
+  // ==========================================================================
+  // Test processes
+  // ==========================================================================
+  // Every test runs from a process of its own, because Verilator inlines the
+  // tasks a process calls and the C++ build of one huge coroutine takes far
+  // longer than that of many small ones.
+  event tests_go;
+  bit   test_known;
+  bit   test_over;
+
+`define SVR_MDC_TEST(NAME, CALL) \
+  initial begin \
+    @(tests_go); \
+    if (test_name == NAME) begin \
+      test_known = 1'b1; \
+      CALL; \
+      test_over = 1'b1; \
+    end \
+  end
+
+  `SVR_MDC_TEST("mdc_random",             test_random())
+  `SVR_MDC_TEST("mdc_random_err",         test_random_err())
+  `SVR_MDC_TEST("mdc_hit_miss",           test_hit_miss())
+  `SVR_MDC_TEST("mdc_evict",              test_evict())
+  `SVR_MDC_TEST("mdc_nack",               test_nack())
+  `SVR_MDC_TEST("mdc_fill_err",           test_fill_err())
+  `SVR_MDC_TEST("mdc_wb_err",             test_wb_err())
+  `SVR_MDC_TEST("mdc_walk_clear",         test_walk_clear())
+  `SVR_MDC_TEST("mdc_poison",             test_poison())
+  `SVR_MDC_TEST("mdc_update_rate",        test_update_rate())
+  `SVR_MDC_TEST("mdc_reset",              test_reset())
+  `SVR_MDC_TEST("mdc_random_int",         test_random_int())
+  `SVR_MDC_TEST("mdc_wb_order",           test_wb_order())
+  `SVR_MDC_TEST("mdc_walk_traffic",       test_walk_traffic())
+  `SVR_MDC_TEST("mdc_wb_err_remiss",      test_wb_err_remiss())
+  `SVR_MDC_TEST("mdc_clear_traffic",      test_clear_traffic())
+  `SVR_MDC_TEST("mdc_poison_fill_err",    test_poison_fill_err())
+  `SVR_MDC_TEST("mdc_stall_same_page",    test_stall_same_page())
+  `SVR_MDC_TEST("mdc_tier_place",         test_tier_place())
+  `SVR_MDC_TEST("mdc_tier_engine",        test_tier_engine())
+  `SVR_MDC_TEST("mdc_tier_commit_poison", test_tier_commit_poison())
+  `SVR_MDC_TEST("mdc_tier_clear_locked",  test_tier_clear_locked())
+  `SVR_MDC_TEST("mdc_tier_age",           test_tier_age())
+  `SVR_MDC_TEST("mdc_tier_hot",           test_tier_hot())
+  `SVR_MDC_TEST("mdc_tier_pipe_stall",    test_tier_pipe_stall())
+  `SVR_MDC_TEST("mdc_poison_fetch_fail",  test_poison_fetch_fail())
+  `SVR_MDC_TEST("mdc_clear_pinned",       test_clear_pinned())
+  `SVR_MDC_TEST("mdc_wb_err_turns",       test_wb_err_turns())

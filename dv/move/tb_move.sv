@@ -1263,7 +1263,10 @@ module tb_move;
     rst_n = 1'b1;
     tick(5);
 
-    run_test(test_name);
+    -> tests_go;
+    tick();
+    if (!test_known) fail("unknown test");
+    wait (test_over);
     final_checks();
     $display("TEST PASSED: %s", test_name);
     $finish;

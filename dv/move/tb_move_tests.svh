@@ -539,25 +539,40 @@ task automatic t_lock_refused();
   if (commit_busy != 0) fail("commit not retried");
 endtask
 
-task automatic run_test(string name);
-  unique case (name)
-    "move_demote_mixed":  t_demote_mixed();
-    "move_promote":       t_promote();
-    "move_repack_slots":  t_repack_slots();
-    "move_repack_promote": t_repack_promote();
-    "move_dirty_recopy":  t_dirty_recopy();
-    "move_hold":          t_hold();
-    "move_alloc_fail":    t_alloc_fail();
-    "move_recopy_noslot": t_recopy_noslot();
-    "move_copy_err":      t_copy_err();
-    "move_write_err":     t_write_err();
-    "move_fence":         t_fence();
-    "move_skip":          t_skip();
-    "move_bucket":        t_bucket();
-    "move_rpk_slots":     t_rpk_slots();
-    "move_random":        t_random();
-    "move_rate":          t_rate();
-    "move_lock_refused":  t_lock_refused();
-    default: fail("unknown test");
-  endcase
-endtask
+// ============================================================================
+// Test processes
+// ============================================================================
+// Every test runs from a process of its own, because Verilator inlines the
+// tasks a process calls and the C++ build of one huge coroutine takes far
+// longer than that of many small ones.
+event tests_go;
+bit   test_known;
+bit   test_over;
+
+`define SVR_MOVE_TEST(NAME, CALL) \
+initial begin \
+  @(tests_go); \
+  if (test_name == NAME) begin \
+    test_known = 1'b1; \
+    CALL; \
+    test_over = 1'b1; \
+  end \
+end
+
+`SVR_MOVE_TEST("move_demote_mixed",   t_demote_mixed())
+`SVR_MOVE_TEST("move_promote",        t_promote())
+`SVR_MOVE_TEST("move_repack_slots",   t_repack_slots())
+`SVR_MOVE_TEST("move_repack_promote", t_repack_promote())
+`SVR_MOVE_TEST("move_dirty_recopy",   t_dirty_recopy())
+`SVR_MOVE_TEST("move_hold",           t_hold())
+`SVR_MOVE_TEST("move_alloc_fail",     t_alloc_fail())
+`SVR_MOVE_TEST("move_recopy_noslot",  t_recopy_noslot())
+`SVR_MOVE_TEST("move_copy_err",       t_copy_err())
+`SVR_MOVE_TEST("move_write_err",      t_write_err())
+`SVR_MOVE_TEST("move_fence",          t_fence())
+`SVR_MOVE_TEST("move_skip",           t_skip())
+`SVR_MOVE_TEST("move_bucket",         t_bucket())
+`SVR_MOVE_TEST("move_rpk_slots",      t_rpk_slots())
+`SVR_MOVE_TEST("move_random",         t_random())
+`SVR_MOVE_TEST("move_rate",           t_rate())
+`SVR_MOVE_TEST("move_lock_refused",   t_lock_refused())
