@@ -28,7 +28,8 @@ top-level test named here fails, the README's known issues say so.
      - High
      - The stored form follows the layout class, with header codes for the
        zero line and the repeated value (interface 8.5).
-     - ``ldec_packed`` (every layout and new class pair); ``refmodel``
+     - ``ldec_packed`` (every layout and new class pair); ``refmodel``;
+       top level ``tb_tier_inplace_forms``, ``tb_tier_inplace_cross``
    * - DR-2
      - A write to a page under a move waits in locate behind a full queue,
        the move commits, and the late write lands in freed storage.
@@ -39,7 +40,8 @@ top-level test named here fails, the README's known issues say so.
      - ``make model`` (message model; the copy without the fix must fail);
        ``mdc_tier_engine`` (dirty bits set in the modify slot, failed
        commits), ``ldec_mark`` (marker order), ``move_fence`` (free after
-       fence and marker); top level ``tb_tier_cx_late_write``
+       fence and marker); top level ``tb_tier_cx_late_write``,
+       ``tb_tier_late_write``
    * - DR-3
      - A descriptor write-back fails and a later miss refetches the stale
        copy.
@@ -48,7 +50,8 @@ top-level test named here fails, the README's known issues say so.
        pinned and is never refetched.
      - ``mdc_wb_err``, ``mdc_wb_err_remiss``, ``mdc_wb_order``,
        ``mdc_wb_err_turns``; stacks: ``alloc_spill_err``, ``alloc_fill_err``,
-       ``alloc_random_err``; top level ``tb_tier_stack_err``
+       ``alloc_random_err``; top level ``tb_tier_wb_err`` (write-back),
+       ``tb_tier_stack_err`` (spill), ``tb_tier_fill_err`` (fill)
    * - DR-4
      - An incompressible compressed page cannot be repacked, and the sweep
        re-picks it forever.
@@ -56,7 +59,8 @@ top-level test named here fails, the README's known issues say so.
      - A compressed layout must fit seven chunks with two slots, otherwise
        repack becomes promotion and demotion is skipped.
      - ``move_skip`` (demotion over seven chunks), ``move_repack_promote``,
-       ``tier_age_demote``; top level ``tb_tier_repack_at_quota``
+       ``tier_age_demote``; top level ``tb_tier_incompressible``,
+       ``tb_tier_repack_at_quota``
    * - DR-5
      - One partition's repack requests fill a shared queue and starve others.
      - High
@@ -65,13 +69,14 @@ top-level test named here fails, the README's known issues say so.
        1,024 cycles.
      - ``move_rpk_slots`` (one slot per partition, round robin, duplicates
        dropped), ``move_bucket`` (start only with the full cost),
-       ``qos_bg``, ``hif_timer`` (1,024-cycle and allocator wakes)
+       ``qos_bg``, ``hif_timer`` (1,024-cycle and allocator wakes); top
+       level ``tb_tier_repack_rr``, ``tb_qos_bg``
    * - DR-6
      - A read waits for a queued partial write that never drains under
        continuous reads.
      - High
      - A read that meets a queued partial write makes it urgent.
-     - ``msch_dr6``
+     - ``msch_dr6``; top level ``tb_partial_read_stream``
    * - DR-7
      - Writes during a demotion make recopied lines too large for their
        destination.
@@ -79,7 +84,7 @@ top-level test named here fails, the README's known issues say so.
      - The move aborts; the next attempt holds the page from the start.
      - ``make model``; ``move_recopy_noslot``, ``move_hold``,
        ``mdc_tier_engine`` (hold after two failed commits); top level
-       ``tb_tier_move_writes``
+       ``tb_tier_move_writes``, ``tb_tier_move_hold``
    * - DR-8
      - A fresh tiered page with no storage costs a repack every few lines.
      - Medium
@@ -104,7 +109,7 @@ top-level test named here fails, the README's known issues say so.
      - High
      - Per-partition reserved minimum and maximum trackers; the host keeps
        each partition within its maximum.
-     - ``hif_trackers``
+     - ``hif_trackers``; top level ``tb_throttled_aw``
    * - R2-1
      - A fresh tiered page takes a reused frame, and reads of its unwritten
        lines return the previous owner's data.
@@ -121,7 +126,7 @@ top-level test named here fails, the README's known issues say so.
      - ``make model`` message model; ``tier_force_lap``,
        ``tier_engine_force_lap`` (lap rule), ``mdc_tier_place`` (NACK,
        force, SLVERR only under lap failure); top level
-       ``tb_tier_quota_park``
+       ``tb_tier_quota_park``, ``tb_tier_quota_lap``
    * - R2-3
      - A destination write fails after the last copy, and the commit
        replaces the poisoned descriptor with an unpoisoned one.
@@ -129,7 +134,8 @@ top-level test named here fails, the README's known issues say so.
      - The commit also fails on poison; the move aborts and the page stays
        poisoned in its old layout (interface 12.1).
      - ``make model`` message model; ``mdc_tier_commit_poison``,
-       ``move_write_err``; top level ``tb_tier_copy_slverr``
+       ``move_write_err``; top level ``tb_tier_dest_slverr`` (destination
+       write), ``tb_tier_copy_slverr`` (copy read)
    * - R2-4
      - One partition's slow writes fill the scheduler's write queue and
        stall every partition's reads at its input.
@@ -144,7 +150,7 @@ top-level test named here fails, the README's known issues say so.
      - A DRAM ring of uncompressed pages per partition (interface 12.2).
      - ``tier_ring_basic``, ``tier_ring_full``, ``tier_ring_wrap``,
        ``tier_sweep_watermark``, ``tier_random``; top level
-       ``tb_tier_random``
+       ``tb_tier_chunk_halves``, ``tb_tier_random``
    * - R3-1
      - A host write to a page under a move gets SLVERR downstream, which
        poisons the page, and the second commit succeeds with a stale line.
@@ -154,7 +160,7 @@ top-level test named here fails, the README's known issues say so.
      - A commit fails whenever poison is set; a page clear of a locked page
        waits for the commit or abort (interface 12.4).
      - ``mdc_tier_commit_poison``, ``mdc_tier_clear_locked``; top level
-       ``tb_tier_r31``, ``tb_tier_r31_clear``
+       ``tb_tier_r31``, ``tb_tier_r31_clear``, ``tb_tier_r31_midclear``
    * - R3-2
      - A reservation is raised while another partition drains the shared
        list, which lends the reserved frames away.
@@ -170,7 +176,8 @@ top-level test named here fails, the README's known issues say so.
        pages; a frame quota above the ring size is refused (interface
        12.1, 12.6).
      - ``mdc_tier_place`` (clear of an uncompressed page),
-       ``tier_zero_free``, ``csr`` (refusal); top level ``tb_tier_r33``
+       ``tier_zero_free``, ``csr`` (refusal); top level ``tb_tier_r33``,
+       ``tb_tier_r33_sweep``
    * - R3-4
      - A partition at its chunk quota needs seven new chunks to repack a
        seven-chunk page, so the repack aborts and a legal write fails.
@@ -178,7 +185,8 @@ top-level test named here fails, the README's known issues say so.
      - A move headroom inside each quota that only repacks use; a write
        parked on a capacity abort follows the frame-wait rule.
      - ``alloc_headroom``, ``mdc_tier_place`` (capacity refusal); top
-       level ``tb_tier_repack_at_quota``, ``tb_tier_quota_mid_repack``
+       level ``tb_tier_repack_at_quota``, ``tb_tier_r34``,
+       ``tb_tier_quota_mid_repack``
    * - R3-5
      - The two beats of a line that crosses chunks land in one bank and
        different rows, adding a precharge and activate to the read.

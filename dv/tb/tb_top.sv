@@ -374,5 +374,6 @@ module tb_top;
 `include "tb_tests.svh"
 `include "tb_tier_tests.svh"
 `include "tb_qos_tests.svh"
+`include "tb_review_tests.svh"
 
 endmodule
