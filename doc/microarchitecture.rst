@@ -80,15 +80,26 @@ write-back buffer entry.
 ---------------------
 
 The read queue holds 128 entries and the write queue 64. Host-path reads may
-hold at most 112 read entries, so 16 always remain for descriptor fills.
-Host writes may hold at most 56 write entries, so 8 always remain for
-descriptor write-backs. ``svr_hif`` dispatches a host write only with a
-write credit of its partition: the partition's held entries must be below
-its ``wq_max`` and the host total below 56. A credit returns through
-``msch_hif_wcredit`` when the entry is freed at its BRESP or merged into an
-older queued write, and through ``ldec_hif_wr.credit`` when the write needs
-no data access. One partition's writes therefore never hold the host path
-at the ``svr_msch`` input.
+hold at most 104 read entries, the ``ldec`` lane's range, and host writes at
+most 48 write entries (``WrqHostMax``), so the other clients always find
+their own entries. ``svr_hif`` dispatches a host write only with the write
+credits it can need: one for a write to a bypass or compress-in-place
+region, and two for a write to a tiered region, because a compressed-tier
+line that crosses a beat boundary is written as two beats and takes two
+scheduler entries. The credits are taken at the check stage of the
+dispatcher if the partition's held credits stay within its ``wq_max`` and
+the host total within 48. A partition whose ``wq_max`` is 1 may send a
+tiered write alone, holding two entries, so that such a write never waits
+forever.
+
+Every scheduler entry of a host write returns its credit through
+``msch_hif_wcredit`` when it is freed at its BRESP or merged into an older
+queued write. ``svr_ldec`` returns the credits that the write's beats did
+not take in ``ldec_hif_wr.credit`` (two for a tiered write without a data
+access, one for a one-beat tiered write or a bypass or compress-in-place
+write without a data access), and a NACK from ``svr_mdc`` returns every
+credit the write took. A held credit is therefore returned exactly once, and
+one partition's writes never hold the host path at the ``svr_msch`` input.
 
 2.3 Placement outside tiered regions
 ------------------------------------

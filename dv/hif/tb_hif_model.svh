@@ -20,6 +20,7 @@
   int p_wrerr = 0;
   int p_mergeerr = 0;
   int p_credit_ldec = 30;
+  int p_two_beat = 50;
   bit nack_first_only = 1'b0;
   int watchdog_limit = 4000;
 
@@ -103,6 +104,8 @@
     int          resp;
     logic [HostDataW-1:0] rdata;
     bit          credit_ldec;
+    int          need;
+    int          used;
   } beop_t;
 
   typedef struct {
@@ -135,6 +138,10 @@
   longint  last_progress = 0;
   int      credit_held[NumPart];
   int      credit_total = 0;
+  int      entry_held[NumPart];
+  int      entry_total = 0;
+  int      credit_peak[NumPart];
+  int      cnt_two_beat = 0;
   int      rd_held[NumPart];
   int      wr_held[NumPart];
   int      rd_held_max[NumPart];
@@ -185,6 +192,13 @@
 
   function automatic bit chance(int pct);
     return int'($urandom % 100) < pct;
+  endfunction
+
+  // Scheduler write entries a partition may hold: its share, or two for a
+  // tiered line when the share is one
+  function automatic int entry_share(int part);
+    int share = int'(cfg_part[part].wq_max);
+    return (share == 1) ? 2 : share;
   endfunction
 
   function automatic logic [HostDataW-1:0] rand_line();
@@ -365,10 +379,12 @@
     foreach (mem[k]) img[k] = mem[k];
     for (int p = 0; p < NumPart; p++) begin
       credit_held[p] = 0;
+      entry_held[p] = 0;
       rd_held[p] = 0;
       wr_held[p] = 0;
     end
     credit_total = 0;
+    entry_total = 0;
     cnt_rd_lines = 0;
     cnt_wr_lines = 0;
     cnt_rd_err_lines = 0;
@@ -724,11 +740,19 @@
       b.resp = RespOkay;
       b.rdata = '0;
       b.credit_ldec = chance(p_credit_ldec);
+      // a tiered write holds two credits; its line takes no, one or two
+      // scheduler entries
+      b.need = (lcmp_op.mode == ModeTiered) ? 2 : 1;
+      b.used = b.credit_ldec ? 0 : (b.need == 2 && chance(p_two_beat)) ? 2 : 1;
       if (lcmp_op.op == LopWrite) begin
-        credit_held[lcmp_op.part]++;
-        credit_total++;
-        if (credit_held[lcmp_op.part] > int'(cfg_part[lcmp_op.part].wq_max)) fail("partition write credits over wq_max");
-        if (credit_total > WrqHostMax) fail("host write credits over 56");
+        int share = int'(cfg_part[lcmp_op.part].wq_max);
+        if (share < b.need) share = b.need;
+        credit_held[lcmp_op.part] += b.need;
+        credit_total += b.need;
+        if (credit_held[lcmp_op.part] > credit_peak[lcmp_op.part])
+          credit_peak[lcmp_op.part] = credit_held[lcmp_op.part];
+        if (credit_held[lcmp_op.part] > share) fail("partition write credits over wq_max");
+        if (credit_total > WrqHostMax) fail("host write credits over the host share");
       end
       if (lcmp_op.op == LopMerge) cnt_merge++;
       be_q.push_back(b);
@@ -757,8 +781,8 @@
             if (be_q[i].op.op == LopRead) ro[rd_trk[be_q[i].op.trk]].t_nack = cyc;
             else wo[wr_trk[WrTrkW'(be_q[i].op.trk)]].t_nack = cyc;
             if (be_q[i].op.op == LopWrite) begin
-              credit_held[be_q[i].op.part]--;
-              credit_total--;
+              credit_held[be_q[i].op.part] -= be_q[i].need;
+              credit_total -= be_q[i].need;
             end
             cnt_nack++;
             be_q.delete(i);
@@ -788,11 +812,17 @@
           n_wr.trk = WrTrkW'(be_q[i].op.trk);
           n_wr.resp = svr_resp_e'(be_q[i].resp);
           n_wr.part = be_q[i].op.part;
-          n_wr.credit = be_q[i].credit_ldec;
-          if (be_q[i].credit_ldec) begin
-            credit_held[be_q[i].op.part]--;
-            credit_total--;
-          end else begin
+          n_wr.credit = 2'(be_q[i].need - be_q[i].used);
+          credit_held[be_q[i].op.part] -= be_q[i].need - be_q[i].used;
+          credit_total -= be_q[i].need - be_q[i].used;
+          // the scheduler frees each entry and returns its credit
+          entry_held[be_q[i].op.part] += be_q[i].used;
+          entry_total += be_q[i].used;
+          if (be_q[i].used == 2) cnt_two_beat++;
+          if (entry_held[be_q[i].op.part] > entry_share(be_q[i].op.part))
+            fail("partition scheduler write entries over wq_max");
+          if (entry_total > WrqHostMax) fail("host scheduler write entries over the host share");
+          for (int e = 0; e < be_q[i].used; e++) begin
             credit_t c;
             c.t = cyc + rnd(0, 20);
             c.part = be_q[i].op.part;
@@ -839,6 +869,8 @@
         wcredit_part <= PartW'(cr_q[i].part);
         credit_held[cr_q[i].part]--;
         credit_total--;
+        entry_held[cr_q[i].part]--;
+        entry_total--;
         cr_q.delete(i);
         break;
       end

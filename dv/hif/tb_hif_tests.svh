@@ -131,7 +131,11 @@
     for (int p = 0; p < NumPart; p++) begin
       if (rd_held[p] != 0 || wr_held[p] != 0) fail("trackers not released");
       if (credit_held[p] != 0) fail("write credits not returned");
+      if (u_dut.u_disp.credit_q[p] != '0)
+        fail($sformatf("partition %0d holds %0d write credits after the drain", p,
+                       u_dut.u_disp.credit_q[p]));
     end
+    if (u_dut.u_disp.credit_total_q != '0) fail("host write credits held after the drain");
     $display("MEASURE %s: AR %0d AW %0d R %0d B %0d ops %0d merges %0d nacks %0d err-logs %0d",
              test_name, cnt_ar, cnt_aw, cnt_r, cnt_b, cnt_lcmp, cnt_merge, cnt_nack, cnt_err_log);
   endtask
@@ -596,6 +600,34 @@
     drain(1000000);
   endtask
 
+  // Writes to a tiered region hold two credits. Their lines take none, one
+  // or two scheduler entries, under shares of one to four and NACKs; the
+  // back end checks the entries held against the shares.
+  task automatic test_tier_credit();
+    lat_min = 30;
+    lat_max = 120;
+    p_nack = 10;
+    p_wake = 3;
+    p_credit_ldec = 20;
+    p_two_beat = 60;
+    p_aw = 100;
+    p_w = 100;
+    cfg_part[0].wq_max = 7'd3;
+    cfg_part[1].wq_max = 7'd1;
+    cfg_part[2].wq_max = 7'd4;
+    for (int i = 0; i < 600; i++) begin
+      int r = chance(80) ? 2 : rnd(0, 1);
+      push_write(rnd(0, 7), region_addr(r, 16, 64), 0, 6, 1, rnd(0, 2), 10);
+    end
+    drain(400000);
+    if (cnt_two_beat == 0) fail("no tiered line took two entries");
+    if (credit_peak[0] != 3 || credit_peak[1] != 2 || credit_peak[2] != 4)
+      fail($sformatf("write credits peaked at %0d %0d %0d, shares 3 1 4", credit_peak[0],
+                     credit_peak[1], credit_peak[2]));
+    $display("MEASURE %s: two-entry lines %0d, credit peaks %0d %0d %0d", test_name, cnt_two_beat,
+             credit_peak[0], credit_peak[1], credit_peak[2]);
+  endtask
+
   task automatic test_random();
     allow_toggle = 1'b1;
     p_nack = 10;
@@ -654,6 +686,45 @@
     end
   end
 
+  // ==========================================================================
+  // Test processes
+  // ==========================================================================
+  // Every test runs from a process of its own, because Verilator inlines the
+  // tasks a process calls and the C++ build of one huge coroutine takes far
+  // longer than that of many small ones.
+  event tests_go;
+  bit   test_known;
+  bit   test_over;
+
+`define SVR_HIF_TEST(NAME, CALL) \
+  initial begin \
+    @(tests_go); \
+    if (test_name == NAME) begin \
+      test_known = 1'b1; \
+      CALL; \
+      test_over = 1'b1; \
+    end \
+  end
+
+  `SVR_HIF_TEST("hif_basic",        test_basic())
+  `SVR_HIF_TEST("hif_bursts",       test_bursts())
+  `SVR_HIF_TEST("hif_hazard",       test_hazard())
+  `SVR_HIF_TEST("hif_backpressure", test_backpressure())
+  `SVR_HIF_TEST("hif_trackers",     test_trackers())
+  `SVR_HIF_TEST("hif_nack",         test_nack())
+  `SVR_HIF_TEST("hif_timer",        test_timer())
+  `SVR_HIF_TEST("hif_hold",         test_hold())
+  `SVR_HIF_TEST("hif_errors",       test_errors())
+  `SVR_HIF_TEST("hif_reset",        test_reset())
+  `SVR_HIF_TEST("hif_fence",        test_fence())
+  `SVR_HIF_TEST("hif_perf",         test_perf())
+  `SVR_HIF_TEST("hif_random",       test_random())
+  `SVR_HIF_TEST("hif_share",        test_share())
+  `SVR_HIF_TEST("hif_tier_credit",  test_tier_credit())
+
+  // ==========================================================================
+  // Run control
+  // ==========================================================================
   initial begin
     rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "hif_basic";
@@ -667,6 +738,8 @@
       rd_held_max[p] = 0;
       wr_held_max[p] = 0;
       credit_held[p] = 0;
+      entry_held[p] = 0;
+      credit_peak[p] = 0;
     end
     config_default();
     awvalid = 1'b0;
@@ -688,23 +761,10 @@
     wait_cycles(5);
     rst_n <= 1'b1;
     wait_cycles(2);
-    case (test_name)
-      "hif_basic":        test_basic();
-      "hif_bursts":       test_bursts();
-      "hif_hazard":       test_hazard();
-      "hif_backpressure": test_backpressure();
-      "hif_trackers":     test_trackers();
-      "hif_nack":         test_nack();
-      "hif_timer":        test_timer();
-      "hif_hold":         test_hold();
-      "hif_errors":       test_errors();
-      "hif_reset":        test_reset();
-      "hif_fence":        test_fence();
-      "hif_perf":         test_perf();
-      "hif_random":       test_random();
-      "hif_share":        test_share();
-      default:            fail("unknown test");
-    endcase
+    -> tests_go;
+    wait_cycles(1);
+    if (!test_known) fail("unknown test");
+    wait (test_over);
     if (test_name != "hif_reset") final_checks();
     $display("TEST PASSED: %s", test_name);
     $finish;

@@ -163,7 +163,7 @@ module tb_ldec;
     bit         narrow;
     svr_resp_e  resp;
     bit [511:0] data;
-    bit         credit;
+    bit [1:0]   credit;
     bit         log;
     svr_err_e   code;
     bit [47:0]  addr;
@@ -726,8 +726,10 @@ module tb_ldec;
         p.code   = ErrPoison;
       end
       m.desc   = pages[pg_idx].desc;
-      p.credit = !p.access;
       if (!p.access) p.beats = 0;
+      // svr_hif holds two write credits for a tiered line and one otherwise,
+      // and each beat takes one of them
+      p.credit = 2'((m.lop.mode == ModeTiered ? 2 : 1) - p.beats);
       if (p.log) expect_err(p.code, int'(m.lop.part), pages[pg_idx].region, p.addr);
 
       // svr_lcmp's store buffer write goes ahead of the operation

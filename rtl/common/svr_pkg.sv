@@ -406,7 +406,7 @@ package svr_pkg;
   typedef struct packed {
     logic [WrTrkW-1:0]     trk;
     svr_resp_e             resp;
-    logic                  credit;     // no scheduler write entry was used
+    logic [1:0]            credit;     // write credits returned unused
     logic [PartW-1:0]      part;
   } svr_hwr_t;
 

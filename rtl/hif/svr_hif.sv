@@ -377,8 +377,10 @@ module svr_hif
   logic [RdTrkW-1:0] rd_ret_idx;
   logic wr_ret_valid;
   logic [WrTrkW-1:0] wr_ret_idx;
+  /* verilator lint_off UNUSEDSIGNAL */  // the dispatcher reads its own copy
   logic [NumRdTrk-1:0][HostLineW-1:0] rd_line;
   logic [NumWrTrk-1:0][HostLineW-1:0] wr_line;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic rd_fresh;
   logic wr_fresh;
 
@@ -509,14 +511,16 @@ module svr_hif
       .wr_pop_o           (wr_pop),
       .pop_part_o         (pop_part),
       .rd_region_i        (rd_region),
-      .rd_line_i          (rd_line),
       .wr_region_i        (wr_region),
-      .wr_line_i          (wr_line),
       .wr_partial_i       (wr_partial),
       .rd_alloc_i         (rd_alloc),
       .rd_alloc_idx_i     (rd_grant_idx),
+      .rd_alloc_line_i    (rd_line_addr),
+      .rd_alloc_region_i  (rd_line_region),
       .wr_alloc_i         (wr_alloc),
       .wr_alloc_idx_i     (wr_grant_idx),
+      .wr_alloc_line_i    (wr_line_addr),
+      .wr_alloc_region_i  (wr_line_region),
       .wr_merged_set_i    (wr_merged),
       .region_i           (csr_hif_region_i),
       .hold_i             (csr_hif_region_hold_i),
@@ -541,9 +545,11 @@ module svr_hif
       .rd_comp_idx_i      (rd_comp_idx),
       .credit_msch_valid_i(msch_hif_wcredit_valid_i),
       .credit_msch_part_i (msch_hif_wcredit_part_i),
-      .credit_ldec_valid_i(ldec_hif_wr_valid_i && ldec_hif_wr_i.credit),
+      .credit_ldec_valid_i(ldec_hif_wr_valid_i),
+      .credit_ldec_cnt_i  (ldec_hif_wr_i.credit),
       .credit_ldec_part_i (ldec_hif_wr_i.part),
       .credit_nack_valid_i(mdc_hif_nack_valid_i && mdc_hif_nack_i.op == LopWrite),
+      .credit_nack_idx_i  (WrTrkW'(mdc_hif_nack_i.trk)),
       .credit_nack_part_i (mdc_hif_nack_i.part),
       .buf_rd_en_o        (buf_rd_en),
       .buf_rd_addr_o      (buf_rd_addr),

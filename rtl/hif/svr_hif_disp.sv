@@ -19,14 +19,16 @@ module svr_hif_disp
 
     // tracker attributes
     input logic [NumRdTrk-1:0][  RegionW-1:0] rd_region_i,
-    input logic [NumRdTrk-1:0][HostLineW-1:0] rd_line_i,
     input logic [NumWrTrk-1:0][  RegionW-1:0] wr_region_i,
-    input logic [NumWrTrk-1:0][HostLineW-1:0] wr_line_i,
     input logic [NumWrTrk-1:0]                wr_partial_i,
     input logic                               rd_alloc_i,
     input logic [  RdTrkW-1:0]                rd_alloc_idx_i,
+    input logic [HostLineW-1:0]               rd_alloc_line_i,
+    input logic [  RegionW-1:0]               rd_alloc_region_i,
     input logic                               wr_alloc_i,
     input logic [  WrTrkW-1:0]                wr_alloc_idx_i,
+    input logic [HostLineW-1:0]               wr_alloc_line_i,
+    input logic [  RegionW-1:0]               wr_alloc_region_i,
     input logic [NumWrTrk-1:0]                wr_merged_set_i,
 
     // configuration and regulator
@@ -62,10 +64,12 @@ module svr_hif_disp
     // write credits
     input logic             credit_msch_valid_i,
     input logic [PartW-1:0] credit_msch_part_i,
-    input logic             credit_ldec_valid_i,
-    input logic [PartW-1:0] credit_ldec_part_i,
-    input logic             credit_nack_valid_i,
-    input logic [PartW-1:0] credit_nack_part_i,
+    input logic              credit_ldec_valid_i,
+    input logic [       1:0] credit_ldec_cnt_i,
+    input logic [ PartW-1:0] credit_ldec_part_i,
+    input logic              credit_nack_valid_i,
+    input logic [WrTrkW-1:0] credit_nack_idx_i,
+    input logic [ PartW-1:0] credit_nack_part_i,
 
     // write buffer and merge buffer reads
     output logic                 buf_rd_en_o,
@@ -100,32 +104,81 @@ module svr_hif_disp
   // ==========================================================================
   // Write credits
   // ==========================================================================
+  // A write to a tiered region takes two credits, because a compressed-tier
+  // line that spans a beat boundary takes two scheduler entries. svr_ldec
+  // returns the credits that its beats did not take. With a share of one,
+  // a tiered write may go alone and hold two entries, so that it cannot
+  // wait forever.
   logic [NumPart-1:0][CreditW-1:0] credit_q;
   logic [CreditW-1:0] credit_total_q;
   logic [NumPart-1:0] credit_ok;
   logic d1_valid_q;
   logic d1_wr_q;
+  logic d1_two_q;
   logic [PartW-1:0] d1_part_q;
   logic d2_valid_q;
   logic d2_wr_q;
+  logic d2_two_q;
   logic [PartW-1:0] d2_part_q;
   logic credit_take;
+  logic [1:0] credit_take_cnt;
   logic [PartW-1:0] credit_take_part;
+  logic [1:0] credit_nack_cnt;
+  logic [NumRegion-1:0] region_tiered;
+  logic [NumWrTrk-1:0] wr_tiered_q;
+  logic [NumWrTrk-1:0] wr_two_q;
+  logic [NumPart-1:0] head_two;
+
+  // Tiered flag per write tracker, a cycle behind the region table. A
+  // write whose region became tiered since is sent back at the check stage.
+  always_comb begin
+    for (int unsigned n = 0; n < NumRegion; n++) begin
+      region_tiered[n] = region_i[n].mode == ModeTiered;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_tiered_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < NumWrTrk; t++) begin
+        wr_tiered_q[t] <= region_tiered[wr_region_i[t]];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      head_two[p] = wr_tiered_q[wr_head_i[p]];
+    end
+  end
 
   // Write-class operations still in the fetch and check stages count as
-  // taken, because their credit is only taken at the check stage.
+  // taken, because their credits are only taken at the check stage.
   always_comb begin
     logic [CreditW:0] pipe_total;
     logic [CreditW:0] pipe_part;
-    pipe_total = (CreditW + 1)'(d1_valid_q && d1_wr_q) + (CreditW + 1)'(d2_valid_q && d2_wr_q);
+    logic [CreditW:0] need;
+    logic [CreditW:0] share;
+    pipe_total = (d1_valid_q && d1_wr_q ? (CreditW + 1)'(d1_two_q) + 1'b1 : '0)
+               + (d2_valid_q && d2_wr_q ? (CreditW + 1)'(d2_two_q) + 1'b1 : '0);
     for (int unsigned p = 0; p < NumPart; p++) begin
-      pipe_part = (CreditW + 1)'(d1_valid_q && d1_wr_q && d1_part_q == PartW'(p))
-                + (CreditW + 1)'(d2_valid_q && d2_wr_q && d2_part_q == PartW'(p));
-      credit_ok[p] = ((CreditW + 1)'(credit_q[p]) + pipe_part
-                      < (CreditW + 1)'(part_cfg_i[p].wq_max))
-                  && ((CreditW + 1)'(credit_total_q) + pipe_total < (CreditW + 1)'(WrqHostMax));
+      pipe_part = (d1_valid_q && d1_wr_q && d1_part_q == PartW'(p) ?
+                   (CreditW + 1)'(d1_two_q) + 1'b1 : '0)
+                + (d2_valid_q && d2_wr_q && d2_part_q == PartW'(p) ?
+                   (CreditW + 1)'(d2_two_q) + 1'b1 : '0);
+      need  = (CreditW + 1)'(head_two[p]) + 1'b1;
+      share = (CreditW + 1)'(part_cfg_i[p].wq_max);
+      if (head_two[p] && part_cfg_i[p].wq_max == (WrTrkW + 1)'(1)) begin
+        share = (CreditW + 1)'(2);
+      end
+      credit_ok[p] = (CreditW + 1)'(credit_q[p]) + pipe_part + need <= share
+                  && (CreditW + 1)'(credit_total_q) + pipe_total + need
+                     <= (CreditW + 1)'(WrqHostMax);
     end
   end
+
+  assign credit_nack_cnt = wr_two_q[credit_nack_idx_i] ? 2'd2 : 2'd1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -134,14 +187,19 @@ module svr_hif_disp
     end else begin
       for (int unsigned p = 0; p < NumPart; p++) begin
         credit_q[p] <= credit_q[p]
-                     + CreditW'(credit_take && credit_take_part == PartW'(p))
+                     + (credit_take && credit_take_part == PartW'(p) ?
+                        CreditW'(credit_take_cnt) : '0)
                      - CreditW'(credit_msch_valid_i && credit_msch_part_i == PartW'(p))
-                     - CreditW'(credit_ldec_valid_i && credit_ldec_part_i == PartW'(p))
-                     - CreditW'(credit_nack_valid_i && credit_nack_part_i == PartW'(p));
+                     - (credit_ldec_valid_i && credit_ldec_part_i == PartW'(p) ?
+                        CreditW'(credit_ldec_cnt_i) : '0)
+                     - (credit_nack_valid_i && credit_nack_part_i == PartW'(p) ?
+                        CreditW'(credit_nack_cnt) : '0);
       end
-      credit_total_q <= credit_total_q + CreditW'(credit_take)
-                      - CreditW'(credit_msch_valid_i) - CreditW'(credit_ldec_valid_i)
-                      - CreditW'(credit_nack_valid_i);
+      credit_total_q <= credit_total_q
+                      + (credit_take ? CreditW'(credit_take_cnt) : '0)
+                      - CreditW'(credit_msch_valid_i)
+                      - (credit_ldec_valid_i ? CreditW'(credit_ldec_cnt_i) : '0)
+                      - (credit_nack_valid_i ? CreditW'(credit_nack_cnt) : '0);
     end
   end
 
@@ -239,17 +297,57 @@ module svr_hif_disp
   always_ff @(posedge clk_i) begin
     if (pop) begin
       d1_wr_q   <= pop_wr;
+      d1_two_q  <= pop_wr && head_two[part_idx];
       d1_idx_q  <= pop_idx;
       d1_part_q <= part_idx;
       d1_prio_q <= prio_i[part_idx];
     end
   end
 
+  // Line and region of every tracker, written at admission and read with
+  // the grant. A stalled fetch stage reads its tracker again, so that the
+  // entry stays on the RAM output.
+  localparam int unsigned AttrW = RegionW + HostLineW;
+
+  logic attr_rd_en;
+  logic attr_rd_wr;
+  logic [RdTrkW-1:0] attr_rd_idx;
+  logic [AttrW-1:0] rd_attr;
+  logic [AttrW-1:0] wr_attr;
   logic [  RegionW-1:0] d1_region;
   logic [HostLineW-1:0] d1_line;
 
-  assign d1_region = d1_wr_q ? wr_region_i[WrTrkW'(d1_idx_q)] : rd_region_i[d1_idx_q];
-  assign d1_line   = d1_wr_q ? wr_line_i[WrTrkW'(d1_idx_q)] : rd_line_i[d1_idx_q];
+  assign attr_rd_en  = pop || (stall && d1_valid_q);
+  assign attr_rd_wr  = pop ? pop_wr : d1_wr_q;
+  assign attr_rd_idx = pop ? pop_idx : d1_idx_q;
+
+  svr_ram_1r1w #(
+      .Words(NumRdTrk),
+      .Width(AttrW)
+  ) u_rd_attr_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (attr_rd_en && !attr_rd_wr),
+      .rd_addr_i(attr_rd_idx),
+      .rd_data_o(rd_attr),
+      .wr_en_i  (rd_alloc_i),
+      .wr_addr_i(rd_alloc_idx_i),
+      .wr_data_i({rd_alloc_region_i, rd_alloc_line_i})
+  );
+
+  svr_ram_1r1w #(
+      .Words(NumWrTrk),
+      .Width(AttrW)
+  ) u_wr_attr_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (attr_rd_en && attr_rd_wr),
+      .rd_addr_i(WrTrkW'(attr_rd_idx)),
+      .rd_data_o(wr_attr),
+      .wr_en_i  (wr_alloc_i),
+      .wr_addr_i(wr_alloc_idx_i),
+      .wr_data_i({wr_alloc_region_i, wr_alloc_line_i})
+  );
+
+  assign {d1_region, d1_line} = d1_wr_q ? wr_attr : rd_attr;
 
   // ==========================================================================
   // Check and translate stage: hold, range, operation, credit, addresses
@@ -273,6 +371,7 @@ module svr_hif_disp
   always_ff @(posedge clk_i) begin
     if (!stall && d1_valid_q) begin
       d2_wr_q      <= d1_wr_q;
+      d2_two_q     <= d1_two_q;
       d2_idx_q     <= d1_idx_q;
       d2_part_q    <= d1_part_q;
       d2_prio_q    <= d1_prio_q;
@@ -287,6 +386,7 @@ module svr_hif_disp
   logic [HostPageW-1:0] d2_page;
   logic d2_in_range;
   logic d2_held;
+  logic d2_short;
   logic d2_go;
   logic [PageIdxW-1:0] d2_page_idx;
   svr_lop_e d2_op;
@@ -297,7 +397,7 @@ module svr_hif_disp
   assign d2_in_range = d2_entry.en && (d2_page >= d2_entry.base) && (d2_page <= d2_entry.limit);
   assign d2_held     = hold_i[d2_region_q];
   assign d2_page_idx = PageIdxW'(d2_page - d2_entry.base);
-  assign d2_go       = d2_valid_q && !stall && !d2_held && d2_in_range;
+  assign d2_go       = d2_valid_q && !stall && !d2_held && d2_in_range && !d2_short;
 
   always_comb begin
     if (!d2_wr_q) begin
@@ -328,11 +428,23 @@ module svr_hif_disp
     d2_lop.partial = d2_op == LopWrite && d2_partial_q && !d2_merged_q;
   end
 
-  assign credit_take = d2_go && d2_op == LopWrite;
+  // A tiered write granted with one credit goes back to its list
+  assign d2_short = d2_op == LopWrite && d2_entry.mode == ModeTiered && !d2_two_q;
+
+  assign credit_take      = d2_go && d2_op == LopWrite;
+  assign credit_take_cnt  = d2_entry.mode == ModeTiered ? 2'd2 : 2'd1;
   assign credit_take_part = d2_part_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_two_q <= '0;
+    end else if (credit_take) begin
+      wr_two_q[WrTrkW'(d2_idx_q)] <= credit_take_cnt[1];
+    end
+  end
+
   assign held_rd_o = d2_valid_q && !stall && d2_held && !d2_wr_q;
-  assign held_wr_o = d2_valid_q && !stall && d2_held && d2_wr_q;
+  assign held_wr_o = d2_valid_q && !stall && d2_wr_q && (d2_held || (d2_in_range && d2_short));
   assign held_idx_o = d2_idx_q;
   assign decerr_rd_o = d2_valid_q && !stall && !d2_held && !d2_in_range && !d2_wr_q;
   assign decerr_wr_o = d2_valid_q && !stall && !d2_held && !d2_in_range && d2_wr_q;

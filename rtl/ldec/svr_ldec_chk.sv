@@ -105,8 +105,33 @@ module svr_ldec_chk
   // ==========================================================================
   a_write_done_okay :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ldec_hif_wr_valid_o && !ldec_hif_wr_o.credit |-> ldec_hif_wr_o.resp == RespOkay &&
+    ldec_hif_wr_valid_o && ldec_hif_wr_o.credit == '0 |-> ldec_hif_wr_o.resp == RespOkay &&
       req_fire && ldec_msch_req_o.write);
+
+  // A host write takes at most two beats, and its beats and returned credits
+  // together never exceed the two credits of a tiered write
+  logic [1:0] wr_beats_q;
+  logic [2:0] wr_beats_now;
+
+  assign wr_beats_now = 3'(wr_beats_q) + 3'(req_fire && ldec_msch_req_o.write);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_beats_q <= '0;
+    end else if (ldec_hif_wr_valid_o) begin
+      wr_beats_q <= '0;
+    end else if (req_fire && ldec_msch_req_o.write) begin
+      wr_beats_q <= wr_beats_q + 1'b1;
+    end
+  end
+
+  a_write_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_beats_now <= 3'd2);
+
+  a_write_credit_sum :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ldec_hif_wr_valid_o |-> wr_beats_now + 3'(ldec_hif_wr_o.credit) inside {3'd1, 3'd2});
 
   a_local_has_work :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -220,6 +220,16 @@ module svr_ldec_locate
                        ({1'b0, l2_word_idx} + l2_layout_cls_q) > ClassBeat;
   assign l2_narrow = l2_place_q == PlaceHome && l2_cls_q <= ClassNarrowMax;
 
+  // Write credits left over. svr_hif holds two credits for a tiered write,
+  // because a packed line may span two beats, and one for any other write.
+  logic [1:0] l2_credit_held;
+  logic [1:0] l2_credit_used;
+  logic [1:0] l2_credit_left;
+
+  assign l2_credit_held = l2_lop_q.mode == ModeTiered ? 2'd2 : 2'd1;
+  assign l2_credit_used = !(l2_access && l2_answer) ? 2'd0 : l2_two_beat ? 2'd2 : 2'd1;
+  assign l2_credit_left = l2_credit_held - l2_credit_used;
+
   // Beat addresses
   logic [MemAddrW-1:0] l2_addr0;
   logic [MemAddrW-1:0] l2_addr1;
@@ -336,6 +346,7 @@ module svr_ldec_locate
   logic                          l3_commit_q;
   logic                          l3_two_beat_q;
   logic                          l3_second_q;
+  logic           [         1:0] l3_credit_q;
   svr_dreq_t                     l3_req_q;
   logic           [MemAddrW-1:0] l3_addr1_q;
   svr_wdata_t                    l3_beat0_q;
@@ -350,6 +361,7 @@ module svr_ldec_locate
       l3_write_q    <= l2_write && l2_answer;
       l3_commit_q   <= l2_commit;
       l3_two_beat_q <= l2_access && l2_two_beat;
+      l3_credit_q   <= l2_credit_left;
       l3_req_q      <= l2_req;
       l3_addr1_q    <= l2_addr1;
       l3_beat0_q    <= l2_beat0;
@@ -402,11 +414,12 @@ module svr_ldec_locate
     end
   end
 
-  // Write completion at acceptance of its last beat, or locally with its credit
+  // Write completion at acceptance of its last beat, or locally, with the
+  // credits its beats did not take
   assign ldec_hif_wr_valid_o  = l3_write_q && ((l3_accept && l3_last) || l3_local_retire);
   assign ldec_hif_wr_o.trk    = l3_req_q.tag.idx[WrTrkW-1:0];
   assign ldec_hif_wr_o.resp   = l3_access_q ? RespOkay : l3_done_q.resp;
-  assign ldec_hif_wr_o.credit = !l3_access_q;
+  assign ldec_hif_wr_o.credit = l3_credit_q;
   assign ldec_hif_wr_o.part   = l3_req_q.part;
 
   assign done_valid_o         = l3_valid_q && !l3_access_q && l3_push;
