@@ -40,7 +40,7 @@ Port                           Dir  Type                                        
 ``free_ready_o``               out  ``logic [NumFreeSrc-1:0]``
 ``free_i``                     in   ``svr_free_t [NumFreeSrc-1:0]``             up to eight entries, by mask
 ``alloc_hif_wake_o``           out  ``logic``                                   pulse one cycle after an offer rose
-``alloc_tier_freed_o``         out  ``logic [NumPart-1:0]``                     pulse: a frame charged to *p* was freed
+``alloc_tier_freed_o``         out  ``logic [NumPart-1:0]``                     level: a growth frame is free for *p*
 ``alloc_used_frames_o``        out  ``logic [NumPart-1:0][FrameCntW-1:0]``      frames charged to *p*
 ``alloc_used_chunks_o``        out  ``logic [NumPart-1:0][PoolCntW-1:0]``       chunks charged to *p*
 ``csr_alloc_push_valid_i``     in   ``logic``                                   range push (``CMD_FREE_GO``)
@@ -66,8 +66,8 @@ Port                           Dir  Type                                        
 ``alloc_csr_err_o``            out  ``svr_err_t``                               DRAM byte address of the failed line
 =============================  ===  ==========================================  ===========================================
 
-The status outputs, the avail outputs and the wake are registered, so they
-follow their inputs by one cycle. Every ready and valid output is low while
+The status outputs, the avail outputs, ``alloc_tier_freed_o`` and the wake
+are registered, so they follow their inputs by one cycle. Every ready and valid output is low while
 ``rst_ni`` is low and in the first cycle after it rises.
 
 3 Stacks and top buffer
@@ -186,6 +186,15 @@ frame can be offered to several partitions at once. A take is applied in
 the cycle it arrives, ahead of every engine pop, so the first partition to
 take it gets it, and the pop invalidates the top flop for the others.
 
+An offer drops while its top flop is refreshed or filled, for a cycle after
+each event, and during a recomputation, although a frame is still free for
+the partition. ``alloc_tier_freed_o[p]`` is therefore a separate registered
+level that is high while the plan serves a growth allocation of *p*
+(section 4), whatever the state of the top flops. It holds its value during
+a recomputation. The tiering unit refuses a parked first write only while it
+is low, and a frame freed to *p* raises it whenever the free makes a growth
+frame available. An offer is never valid while the level is low.
+
 Note that ``mdc_alloc_frame_take_i`` and ``mdc_alloc_frame_part_i`` reach
 the pop select and the engine grant of the frame pool in the same cycle.
 They should come from flops in ``svr_mdc``.
@@ -279,13 +288,15 @@ spill_fill        3,000 entries per pool through fills and spills at 80 to 200 c
 spill_err         spill write error: list stopped, error logged with its address, lost counted
 fill_err          fill read error on a chunk half: lost counted, the other half still serves
 sync              sync with engine requests waiting, then DRAM contents
-offer             offers only when a growth frame can be taken, one frame per take, wake
+offer             offers only when a growth frame can be taken, one frame per take, wake;
+                  free growth frames stay free while rebalancer moves drop the offer
 reset             reset in mid-traffic, readies low in reset, then a clean run
 random_err        random traffic with read and write errors injected on busy stacks
 ================  ==============================================================================
 
 The bound checkers assert handshake stability, one response per request,
-one offer per take, readies low in reset, the stack shape (depth equals
+one offer per take, offers only while a growth frame is free, readies low
+in reset, the stack shape (depth equals
 DRAM lines times 16 plus entries on chip, a top flop exactly when entries
 are on chip or a refresh is under way), conservation per pool, allocation
 only below the quota or the reservation, exact counters outside a
@@ -299,7 +310,8 @@ write, answers them at any time with any response, and keeps written lines.
 The environment frees only entries it holds, pushes each entry once, takes
 only valid offers and keeps the configuration constant with *R* + *H* ≤ *Q*.
 It asserts that every handed-out entry was pushed and is not held, that no
-entry is handed out twice in a cycle, conservation, and use within quota.
+entry is handed out twice in a cycle, conservation, use within quota, and
+that a frame is offered only while a growth frame is free.
 The check is bounded (``abc bmc3``) at depth 15 (40 seconds), at depth 17
 in the ``bmc_deep`` task (about 20 minutes), and at depth 14 with two
 engines and 4-bit entries (``bmc_full``). Reset and the first recomputation take 8 of

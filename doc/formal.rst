@@ -152,8 +152,10 @@ two-entry stack lines, with a model of the scheduler lane that answers at any
 time with any response and keeps the lines written to it. A bitmap over all
 entries asserts that no entry is handed out while it is allocated or free,
 and the proof also asserts conservation (free plus allocated plus lost
-equals pushed) and use within quota. The same properties are concurrent
-assertions in ``svr_alloc_chk``, which every allocator test runs.
+equals pushed), use within quota, and that a frame is offered only while
+the pool reports a free growth frame for the partition. The same properties
+are concurrent assertions in ``svr_alloc_chk`` and ``svr_alloc_pool_chk``,
+which every allocator test runs.
 
 The proof is bounded. Bounded model checking passes at depth 15 in about
 40 seconds, and deeper tasks run directly with sby pass at depth 17 (about

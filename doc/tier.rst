@@ -39,7 +39,7 @@ Port                            Dir  Type                                 Use
 ``csr_tier_pool_i``             in   ``svr_pool_cfg_t``                   not used (moves size from descriptors)
 ``csr_tier_part_i``             in   ``svr_part_pool_t [NumPart]``        ring base and size, watermarks
 ``alloc_used_frames_i``         in   ``logic [NumPart][FrameCntW]``       frames charged to each partition
-``alloc_tier_freed_i``          in   ``logic [NumPart]``                  pulse, frame freed to p
+``alloc_tier_freed_i``          in   ``logic [NumPart]``                  level, growth frame free for p
 ``alloc_mdc_frame_valid_i``     in   ``logic [NumPart]``                  growth frame offered to p
 ``mdc_tier_append_valid_i``     in   ``logic``                            valid only
 ``mdc_tier_append_i``           in   ``svr_pgref_t``                      page to append to its owner's ring
@@ -222,11 +222,14 @@ EngFreed, counts as a freed frame at once, because the frame's deferred free
 is then pending.
 
 At the end of the lap the force ends. When no frame was freed during the lap
-and ``alloc_mdc_frame_valid_i[p]`` is low, ``tier_mdc_lapfail_o[p]`` is
-set. It is cleared when a frame is freed to p (``alloc_tier_freed_i``) or a
-growth frame is offered, and the output is masked by
-``alloc_mdc_frame_valid_i``. A frame freed to p during the lap ends the
-episode with no lapfail. A further force while a lap runs does not restart
+and no growth frame is free or offered, ``tier_mdc_lapfail_o[p]`` is set. It
+is cleared while a growth frame is free for p (``alloc_tier_freed_i``) or
+offered (``alloc_mdc_frame_valid_i``), and the output is masked by both.
+The offer alone would not do, because it drops while the allocator refreshes
+a top entry or recomputes its counters, and a write retried in such a cycle
+would be refused with frames free. While a growth frame is free for p, a
+force starts no lap, and a growth frame that becomes free during the lap
+ends the episode with no lapfail. A further force while a lap runs does not restart
 it. Retries of a parked write raise the force again, and a restart on each
 of them would never let a long lap end. A write that parks while a forced
 lap is running is therefore judged by that lap.
@@ -292,7 +295,9 @@ Test                            Checks
 ``tier_zero_free``              clear and rewrite 400 times on an 8-entry ring, frames freed
 ``tier_force_lap``              lapfail only after a full lap with nothing freed, cleared by a
                                 freed frame, not set when a demotion frees a frame, when a frame
-                                is offered, or when a frame is freed during the lap
+                                is offered, or when a frame is freed during the lap; no lap and
+                                no lapfail while a growth frame is free but not offered, and the
+                                output masked in the cycle a growth frame becomes free
 ``tier_promo_dup``              order, duplicates queued and in flight, full queue, no space, hold
 ``tier_ring_err``               fill and spill errors logged with their line, lost entries skipped
 ``tier_random``                 16 partitions, all of the above at random, fixed seed

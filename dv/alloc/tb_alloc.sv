@@ -45,7 +45,7 @@ module tb_alloc;
   logic           [NumFreeSrc-1:0]            free_ready;
   svr_free_t      [NumFreeSrc-1:0]            free;
   logic                                        wake;
-  logic           [NumPart-1:0]               freed;
+  logic           [NumPart-1:0]               frame_free;
   logic           [NumPart-1:0][FrameCntW-1:0] used_frames;
   logic           [NumPart-1:0][ PoolCntW-1:0] used_chunks;
   logic                                        push_valid;
@@ -89,7 +89,7 @@ module tb_alloc;
       .free_ready_o           (free_ready),
       .free_i                 (free),
       .alloc_hif_wake_o       (wake),
-      .alloc_tier_freed_o     (freed),
+      .alloc_tier_freed_o     (frame_free),
       .alloc_used_frames_o    (used_frames),
       .alloc_used_chunks_o    (used_chunks),
       .csr_alloc_push_valid_i (push_valid),
@@ -709,6 +709,9 @@ module tb_alloc;
 
   `include "tb_alloc_tests.svh"
 
+  // ==========================================================================
+  // Run control
+  // ==========================================================================
   initial begin
     int unsigned seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "alloc_random";
@@ -717,7 +720,10 @@ module tb_alloc;
     init_cfg();
     #1;
     reset_dut();
-    run_test();
+    -> tests_go;
+    @(posedge clk);
+    if (!test_known) fail("unknown test");
+    wait (test_over);
     if (err_valid === 1'bx) fail("error output unknown");
     $display("%s: %0d allocations, %0d refusals (%0d not confirmed), %0d takes, %0d reads, %0d writes",
              test_name, m_allocs, m_fails, m_lenient, m_takes, ms_reads, ms_writes);

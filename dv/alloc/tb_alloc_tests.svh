@@ -384,6 +384,7 @@ task automatic test_offer();
   wait_idle();
   take_manual = 1'b1;
   if (!offer_valid[0] || !offer_valid[1] || |offer_valid[NumPart-1:2]) fail("offer vector");
+  if (frame_free[1:0] != 2'b11 || |frame_free[NumPart-1:2]) fail("free growth frame vector");
   // partition 1 takes until its offer stays low
   n = 0;
   for (int c = 0; c < 400; c++) begin
@@ -412,6 +413,7 @@ task automatic test_offer();
   take_manual = 1'b0;
   wait_idle();
   if (|offer_valid) fail("offer with no frame left");
+  if (|frame_free) fail("growth frame free with no frame left");
   // a free of partition 1 brings its offer back with a wake
   wakes = 0;
   free_some(0, PoolFrame, 1, 1);
@@ -420,6 +422,28 @@ task automatic test_offer();
     wakes += int'(wake);
   end
   if (!offer_valid[1] || wakes == 0) fail("no offer or wake after a free");
+  if (frame_free[1:0] != 2'b11) fail("free growth frames after a shared free");
+
+  // A raise of partition 0's reservation makes the rebalancer pop the shared
+  // top while partition 1's offer comes and goes; its growth frames stay free
+  set_part(1, 40, 0, 0, 0);
+  push_range(1'b0, ListShared, 'h300, 40);
+  wait_idle();
+  @(negedge clk);
+  part_cfg[0].frame_rsv = 25;
+  repeat (2 * (NumPart + 5)) @(posedge clk);
+  n = 0;
+  for (int c = 0; c < 400; c++) begin
+    @(posedge clk);
+    if (!frame_free[1]) fail("growth frame of partition 1 not free beside the owed entries");
+    n += int'(!offer_valid[1]);
+  end
+  $display("offer of partition 1 low in %0d of 400 cycles of rebalancing", n);
+  drain(1, 1'b0, 1, 1'b1, 60, n);
+  expect_count(21, n, "partition 1 frames beside the raised reservation");
+  wait_idle();
+  if (frame_free[1]) fail("growth frame free to partition 1 out of the owed entries");
+  if (!frame_free[0]) fail("reserved frames not free to their partition");
   free_all(2);
   wait_idle(200);
   do_sync();
@@ -486,21 +510,36 @@ task automatic test_random_err();
   if (err_log.size() == 0) fail("no stack error was injected");
 endtask
 
-task automatic run_test();
-  case (test_name)
-    "alloc_random":     test_random();
-    "alloc_reserve":    test_reserve();
-    "alloc_raise":      test_raise();
-    "alloc_headroom":   test_headroom();
-    "alloc_halves":     test_halves();
-    "alloc_push":       test_push();
-    "alloc_spill_fill": test_spill_fill();
-    "alloc_spill_err":  test_spill_err();
-    "alloc_fill_err":   test_fill_err();
-    "alloc_sync":       test_sync();
-    "alloc_offer":      test_offer();
-    "alloc_reset":      test_reset();
-    "alloc_random_err": test_random_err();
-    default:            fail("unknown test");
-  endcase
-endtask
+// ============================================================================
+// Test processes
+// ============================================================================
+// Every test runs from a process of its own, because Verilator inlines the
+// tasks a process calls and the C++ build of one huge coroutine takes far
+// longer than that of many small ones.
+event tests_go;
+bit   test_known;
+bit   test_over;
+
+`define SVR_ALLOC_TEST(NAME, CALL) \
+initial begin \
+  @(tests_go); \
+  if (test_name == NAME) begin \
+    test_known = 1'b1; \
+    CALL; \
+    test_over = 1'b1; \
+  end \
+end
+
+`SVR_ALLOC_TEST("alloc_random",     test_random())
+`SVR_ALLOC_TEST("alloc_reserve",    test_reserve())
+`SVR_ALLOC_TEST("alloc_raise",      test_raise())
+`SVR_ALLOC_TEST("alloc_headroom",   test_headroom())
+`SVR_ALLOC_TEST("alloc_halves",     test_halves())
+`SVR_ALLOC_TEST("alloc_push",       test_push())
+`SVR_ALLOC_TEST("alloc_spill_fill", test_spill_fill())
+`SVR_ALLOC_TEST("alloc_spill_err",  test_spill_err())
+`SVR_ALLOC_TEST("alloc_fill_err",   test_fill_err())
+`SVR_ALLOC_TEST("alloc_sync",       test_sync())
+`SVR_ALLOC_TEST("alloc_offer",      test_offer())
+`SVR_ALLOC_TEST("alloc_reset",      test_reset())
+`SVR_ALLOC_TEST("alloc_random_err", test_random_err())

@@ -240,8 +240,11 @@ module tb_tier;
   // ==========================================================================
   // Frame accounting of svr_alloc
   // ==========================================================================
+  // tier_freed is the allocator's level of free growth frames: high while a
+  // test holds frame_free_tb, and for one cycle after a frame is freed
   int freed_q[$];
   logic [NumPart-1:0] frame_valid_tb;
+  logic [NumPart-1:0] frame_free_tb = '0;
 
   always_comb begin
     for (int p = 0; p < NumPart; p++) used_frames[p] = FrameCntW'(used[p] < 0 ? 0 : used[p]);
@@ -262,7 +265,7 @@ module tb_tier;
     forever begin
       @(posedge clk);
       #1;
-      tier_freed = '0;
+      tier_freed = frame_free_tb;
       if (freed_q.size() != 0 && $urandom % 2 == 0) tier_freed[freed_q.pop_front()] = 1'b1;
     end
   end
@@ -880,7 +883,10 @@ module tb_tier;
     step(5);
     rst_n = 1'b1;
     step(2);
-    run_test(test_name);
+    -> tests_go;
+    step();
+    if (!test_known) fail("unknown test");
+    wait (test_over);
     $display("TEST PASSED: %s", shown_name);
     $finish;
   end

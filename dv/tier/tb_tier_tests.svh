@@ -403,6 +403,44 @@ task automatic t_force_lap();
   step(3000);
   if (forced_ages[8] != a0) fail("forced sweep went on after a freed frame");
   if (lapfail[8] || lapfails != 1) fail("lapfail after a freed frame");
+
+  // partition 9: a growth frame is free but not offered, as while the
+  // allocator refreshes a top entry; forces start no lap and nothing is refused
+  for (int i = 0; i < 6; i++) add_page(9, 0, 180 + i, 5, 2);
+  wait_apps();
+  step(20);
+  frame_free_tb[9] = 1'b1;
+  step(2);
+  a0 = forced_ages[9];
+  for (int k = 0; k < 8; k++) begin
+    pulse_force(9);
+    step(rnd(1, 60));
+    if (lapfail[9]) fail("lapfail while a growth frame was free");
+  end
+  step(2000);
+  if (forced_ages[9] != a0) fail("forced look-ups while a growth frame was free");
+  if (lapfail[9]) fail("lapfail while a growth frame was free");
+
+  // the frame is taken: a force runs a lap that fails, and a frame that
+  // becomes free masks the refusal at once
+  frame_free_tb[9] = 1'b0;
+  step(2);
+  pulse_force(9);
+  n = 0;
+  while (!lapfail[9]) begin
+    step();
+    if (++n > 60000) fail("lap of partition 9 never failed");
+  end
+  if (forced_ages[9] - a0 != 6)
+    fail($sformatf("lapfail of partition 9 after %0d forced look-ups", forced_ages[9] - a0));
+  frame_free_tb[9] = 1'b1;
+  @(posedge clk);
+  #2;
+  if (lapfail[9]) fail("lapfail not masked in the cycle a growth frame became free");
+  step(20);
+  frame_free_tb[9] = 1'b0;
+  step(20);
+  if (lapfail[9]) fail("lapfail back after a growth frame was free");
   drain();
 endtask
 
@@ -623,23 +661,35 @@ task automatic t_random();
 endtask
 
 // ==========================================================================
-// Dispatch
+// Test processes
 // ==========================================================================
-task automatic run_test(input string name);
-  unique case (name)
-    "tier_ring_basic":      t_ring_basic();
-    "tier_ring_onchip":     t_ring_onchip();
-    "tier_ring_full":       t_ring_full();
-    "tier_ring_wrap":       t_ring_wrap();
-    "tier_sweep_watermark": t_sweep_watermark();
-    "tier_age_demote":      t_age_demote();
-    "tier_stale":           t_stale();
-    "tier_zero_free":       t_zero_free();
-    "tier_force_lap":       t_force_lap();
-    "tier_promo_dup":       t_promo_dup();
-    "tier_ring_err":        t_ring_err();
-    "tier_lap_count":       t_lap_count();
-    "tier_random":          t_random();
-    default:                fail("unknown test");
-  endcase
-endtask
+// Every test runs from a process of its own, because Verilator inlines the
+// tasks a process calls and the C++ build of one huge coroutine takes far
+// longer than that of many small ones.
+event tests_go;
+bit   test_known;
+bit   test_over;
+
+`define SVR_TIER_TEST(NAME, CALL) \
+initial begin \
+  @(tests_go); \
+  if (test_name == NAME) begin \
+    test_known = 1'b1; \
+    CALL; \
+    test_over = 1'b1; \
+  end \
+end
+
+`SVR_TIER_TEST("tier_ring_basic",      t_ring_basic())
+`SVR_TIER_TEST("tier_ring_onchip",     t_ring_onchip())
+`SVR_TIER_TEST("tier_ring_full",       t_ring_full())
+`SVR_TIER_TEST("tier_ring_wrap",       t_ring_wrap())
+`SVR_TIER_TEST("tier_sweep_watermark", t_sweep_watermark())
+`SVR_TIER_TEST("tier_age_demote",      t_age_demote())
+`SVR_TIER_TEST("tier_stale",           t_stale())
+`SVR_TIER_TEST("tier_zero_free",       t_zero_free())
+`SVR_TIER_TEST("tier_force_lap",       t_force_lap())
+`SVR_TIER_TEST("tier_promo_dup",       t_promo_dup())
+`SVR_TIER_TEST("tier_ring_err",        t_ring_err())
+`SVR_TIER_TEST("tier_lap_count",       t_lap_count())
+`SVR_TIER_TEST("tier_random",          t_random())

@@ -62,7 +62,7 @@ module svr_alloc_fv
   logic                                       push_ready;
   logic                                       sync_done;
   logic        [NumPart-1:0][PoolCntW-1:0]    used;
-  logic        [NumPart-1:0]                  freed;
+  logic        [NumPart-1:0]                  grow_avail;
   logic        [PoolCntW-1:0]                 avail;
   logic        [NumStk-1:0][PoolCntW-1:0]     depth;
   logic        [NumStk-1:0][PoolCntW-1:0]     lost;
@@ -119,7 +119,7 @@ module svr_alloc_fv
       .sync_i         (1'b0),
       .sync_done_o    (sync_done),
       .used_o         (used),
-      .freed_o        (freed),
+      .grow_avail_o   (grow_avail),
       .avail_o        (avail),
       .depth_o        (depth),
       .lost_o         (lost),
@@ -369,6 +369,10 @@ module svr_alloc_fv
   // free + allocated + lost == pushed
   a_conservation :
   assert property (@(posedge clk_i) !rst_ni || total == pushed_cnt_q);
+
+  // a frame is offered only while the growth plan is served
+  a_offer_avail :
+  assert property (@(posedge clk_i) !rst_ni || (offer_valid & ~grow_avail) == '0);
 
   // use within quota
   for (genvar p = 0; p < NumPart; p++) begin : g_quota

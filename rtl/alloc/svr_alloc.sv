@@ -256,7 +256,7 @@ module svr_alloc
   logic       [1:0]                             err_ready;
   svr_err_t   [1:0]                             err;
   logic       [1:0][NumPart-1:0][PoolCntW-1:0] used;
-  logic       [1:0][NumPart-1:0]               freed;
+  logic       [1:0][NumPart-1:0]               grow_avail;
   logic       [1:0][PoolCntW-1:0]              avail;
   logic       [FrameStk-1:0][PoolCntW-1:0]      frame_depth;
   logic       [FrameStk-1:0][PoolCntW-1:0]      frame_lost;
@@ -297,7 +297,7 @@ module svr_alloc
       .sync_i         (sync_q),
       .sync_done_o    (pool_sync_done[PoolFrame]),
       .used_o         (used[PoolFrame]),
-      .freed_o        (freed[PoolFrame]),
+      .grow_avail_o   (grow_avail[PoolFrame]),
       .avail_o        (avail[PoolFrame]),
       .depth_o        (frame_depth),
       .lost_o         (frame_lost),
@@ -351,7 +351,7 @@ module svr_alloc
       .sync_i         (sync_q),
       .sync_done_o    (pool_sync_done[PoolChunk]),
       .used_o         (used[PoolChunk]),
-      .freed_o        (freed[PoolChunk]),
+      .grow_avail_o   (grow_avail[PoolChunk]),
       .avail_o        (avail[PoolChunk]),
       .depth_o        (chunk_depth),
       .lost_o         (chunk_lost),
@@ -370,7 +370,7 @@ module svr_alloc
 
   assign alloc_mdc_frame_valid_o = offer_valid;
   assign alloc_mdc_frame_o       = offer;
-  assign alloc_tier_freed_o      = freed[PoolFrame];
+  assign alloc_tier_freed_o      = grow_avail[PoolFrame];
 
   always_comb begin
     for (int unsigned p = 0; p < NumPart; p++) begin

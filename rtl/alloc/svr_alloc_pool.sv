@@ -52,7 +52,7 @@ module svr_alloc_pool
 
     // status
     output logic [NumPart-1:0][PoolCntW-1:0] used_o,
-    output logic [NumPart-1:0]               freed_o,
+    output logic [NumPart-1:0]               grow_avail_o,
     output logic [PoolCntW-1:0]              avail_o,
     output logic [ NumStk-1:0][PoolCntW-1:0] depth_o,
     output logic [ NumStk-1:0][PoolCntW-1:0] lost_o,
@@ -683,21 +683,24 @@ module svr_alloc_pool
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_o       = rsp_q;
 
-  // frame charged to a partition was freed
-  logic [NumPart-1:0] freed_q;
+  // Growth allocation served per partition: the plan allows it and its list
+  // holds entries, whatever the state of the top flops. A parked first write
+  // may be refused only while this is low, because offers also drop while a
+  // top is refreshed or filled. It is held through a recomputation, whose
+  // counters are in transition.
+  logic [NumPart-1:0] grow_avail_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      freed_q <= '0;
-    end else begin
-      freed_q <= '0;
-      if (free_go) begin
-        freed_q[free_part_i] <= 1'b1;
+      grow_avail_q <= '0;
+    end else if (!hold_q) begin
+      for (int unsigned p = 0; p < NumPart; p++) begin
+        grow_avail_q[p] <= plan[p][1] != KindFail;
       end
     end
   end
 
-  assign freed_o = freed_q;
+  assign grow_avail_o = grow_avail_q;
 
   // ==========================================================================
   // Growth frame offers

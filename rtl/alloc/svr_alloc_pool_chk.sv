@@ -44,7 +44,9 @@ module svr_alloc_pool_chk
     input logic signed                [3:0]          pop_du,
     input alloc_kind_e                               pop_kind,
     input logic        [ NumEng-1:0]                 rsp_valid_o,
-    input svr_arsp_t   [ NumEng-1:0]                 rsp_o
+    input svr_arsp_t   [ NumEng-1:0]                 rsp_o,
+    input logic        [NumPart-1:0]                 offer_valid_o,
+    input logic        [NumPart-1:0]                 grow_avail_o
 );
 
   // ==========================================================================
@@ -174,6 +176,14 @@ module svr_alloc_pool_chk
       rsp_valid_o[e] && rsp_o[e].ok && IsChunk == 0 |-> rsp_o[e].ptr[2:0] == '0)
     else $fatal(1, "%m: a_rsp_frame_aligned");
   end
+
+  // ==========================================================================
+  // Growth frames
+  // ==========================================================================
+  // A frame is offered only to a partition whose growth plan is served
+  a_offer_avail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (offer_valid_o & ~grow_avail_o) == '0)
+  else $fatal(1, "%m: a_offer_avail");
 
 endmodule
 

@@ -14,6 +14,7 @@ module svr_tier_chk
     input logic       [NumPart-1:0] tier_mdc_append_ok_o,
     input logic       [NumPart-1:0] tier_mdc_lapfail_o,
     input logic       [NumPart-1:0] alloc_mdc_frame_valid_i,
+    input logic       [NumPart-1:0] alloc_tier_freed_i,
     input logic                     tier_mdc_valid_o,
     input logic                     tier_mdc_ready_i,
     input svr_eop_t                 tier_mdc_op_o,
@@ -78,7 +79,7 @@ module svr_tier_chk
 
   a_lapfail_no_frame :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (tier_mdc_lapfail_o & alloc_mdc_frame_valid_i) == '0)
+    (tier_mdc_lapfail_o & (alloc_mdc_frame_valid_i | alloc_tier_freed_i)) == '0)
   else $fatal(1, "%m: a_lapfail_no_frame");
 
   // ==========================================================================

@@ -316,7 +316,8 @@ module svr_tier_sweep
           above_q[p] <= 1'b0;
         end
 
-        // A freed frame ends the shortage: the parked writes retry and take it
+        // A growth frame free for p ends the shortage: the parked writes
+        // retry and take it
         if (alloc_tier_freed_i[p]) begin
           force_q[p]      <= 1'b0;
           lap_active_q[p] <= 1'b0;
@@ -349,7 +350,9 @@ module svr_tier_sweep
     end
   end
 
-  assign tier_mdc_lapfail_o = lapfail_q & ~alloc_mdc_frame_valid_i;
+  // The offer also drops while the allocator refreshes a top entry, so the
+  // level of free growth frames masks the refusal as well
+  assign tier_mdc_lapfail_o = lapfail_q & ~alloc_mdc_frame_valid_i & ~alloc_tier_freed_i;
 
   // ==========================================================================
   // Regions in use
