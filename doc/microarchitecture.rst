@@ -262,12 +262,14 @@ hold the port.
 4.4 Selection
 -------------
 
-Each queue feeds a two-stage select. Stage 1 registers the two lowest
-eligible entries of every group of 16 entries at every level. Stage 2 takes
-the first level with a candidate and the first group at that level, and it
-skips the entry launched in the previous cycle. Row-hit bits are kept per
-entry and updated from the open-row broadcast of every launch. The
-following table lists the levels from highest to lowest.
+Each queue feeds a two-stage select. The order is the level first and then
+the lowest entry. Stage 1 finds the two lowest eligible entries of every
+group of 16 entries at every level, merges these groups in a balanced tree,
+and registers the first two entries in that order. Stage 2 takes the first,
+or the second when the first was launched in the previous cycle, so the
+launch path holds no search. Row-hit bits are kept per entry and updated
+from the open-row broadcast of every launch. The following table lists the
+levels from highest to lowest.
 
 =====  ======================================================================
 Level  Entries

@@ -718,7 +718,12 @@ module tb_msch;
     end
     void'($urandom(seed));
     u_ddr.set_seed(longint'(seed));
-    run_test();
+    reset_dut();
+    -> tests_go;
+    @(posedge clk);
+    if (!test_known) fail("unknown test");
+    wait (test_over);
+    final_checks();
     $display("TEST PASSED: %s", test_name);
     $finish;
   end

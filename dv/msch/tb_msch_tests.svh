@@ -685,49 +685,67 @@
     check_image();
   endtask
 
-  task automatic run_test();
-    reset_dut();
-    unique case (test_name)
-      "msch_random": test_random(4000);
-      "msch_backpressure": begin
-        u_ddr.set_ready(50, 50, 50);
-        offer_pct = '{70, 50, 40, 60, 50};
-        ready_k   = 3;
-        test_random(3000);
-      end
-      "msch_fwd":       test_fwd();
-      "msch_merge":     test_merge();
-      "msch_watermark": test_watermark();
-      "msch_drain":     test_watermark_drain();
-      "msch_runs":      test_runs();
-      "msch_dr6":       test_dr6();
-      "msch_credit":    test_credit();
-      "msch_reserve":   test_reserve();
-      "msch_slverr":    test_slverr();
-      "msch_stream":    test_stream();
-      "msch_reset":     test_reset();
-      "msch_merge_stream": test_merge_stream();
-      "msch_fwd_launch":   test_fwd_launch();
-      "msch_fwd_fair":     test_fwd_fair();
-      "msch_fwd_slverr":   test_fwd_slverr();
-      "msch_age":      test_age();
-      "msch_prio":     test_prio();
-      "msch_two_beat": test_two_beat();
-      "msch_lanes":    test_lanes(6000);
-      "msch_lanes_slow": begin
-        u_ddr.set_ready(60, 70, 40);
-        u_ddr.set_latency(150);
-        latency   = 150;
-        ready_k   = 3;
-        offer_pct = '{80, 60, 50, 70, 60};
-        test_lanes(4000);
-      end
-      "msch_aw_w": begin
-        aw_waits_w = 1'b1;
-        test_random(2000);
-      end
-      default:          fail("unknown test");
-    endcase
+  // ==========================================================================
+  // Test processes
+  // ==========================================================================
+  // Every test runs from a process of its own, because Verilator inlines the
+  // tasks a process calls and the C++ build of one huge coroutine takes far
+  // longer than that of many small ones.
+  event tests_go;
+  bit   test_known;
+  bit   test_over;
+
+`define SVR_MSCH_TEST(NAME, CALL) \
+  initial begin \
+    @(tests_go); \
+    if (test_name == NAME) begin \
+      test_known = 1'b1; \
+      CALL; \
+      test_over = 1'b1; \
+    end \
+  end
+
+  `SVR_MSCH_TEST("msch_random",       test_random(4000))
+  `SVR_MSCH_TEST("msch_backpressure", begin
+      u_ddr.set_ready(50, 50, 50);
+      offer_pct = '{70, 50, 40, 60, 50};
+      ready_k   = 3;
+      test_random(3000);
+    end)
+  `SVR_MSCH_TEST("msch_fwd",          test_fwd())
+  `SVR_MSCH_TEST("msch_merge",        test_merge())
+  `SVR_MSCH_TEST("msch_watermark",    test_watermark())
+  `SVR_MSCH_TEST("msch_drain",        test_watermark_drain())
+  `SVR_MSCH_TEST("msch_runs",         test_runs())
+  `SVR_MSCH_TEST("msch_dr6",          test_dr6())
+  `SVR_MSCH_TEST("msch_credit",       test_credit())
+  `SVR_MSCH_TEST("msch_reserve",      test_reserve())
+  `SVR_MSCH_TEST("msch_slverr",       test_slverr())
+  `SVR_MSCH_TEST("msch_stream",       test_stream())
+  `SVR_MSCH_TEST("msch_reset",        test_reset())
+  `SVR_MSCH_TEST("msch_merge_stream", test_merge_stream())
+  `SVR_MSCH_TEST("msch_fwd_launch",   test_fwd_launch())
+  `SVR_MSCH_TEST("msch_fwd_fair",     test_fwd_fair())
+  `SVR_MSCH_TEST("msch_fwd_slverr",   test_fwd_slverr())
+  `SVR_MSCH_TEST("msch_age",          test_age())
+  `SVR_MSCH_TEST("msch_prio",         test_prio())
+  `SVR_MSCH_TEST("msch_two_beat",     test_two_beat())
+  `SVR_MSCH_TEST("msch_lanes",        test_lanes(6000))
+  `SVR_MSCH_TEST("msch_lanes_slow", begin
+      u_ddr.set_ready(60, 70, 40);
+      u_ddr.set_latency(150);
+      latency   = 150;
+      ready_k   = 3;
+      offer_pct = '{80, 60, 50, 70, 60};
+      test_lanes(4000);
+    end)
+  `SVR_MSCH_TEST("msch_aw_w", begin
+      aw_waits_w = 1'b1;
+      test_random(2000);
+    end)
+
+  // Checks at the end of every test
+  task automatic final_checks();
     if (beat_rd != ar_count || beat_wr != aw_count) begin
       fail($sformatf("beat counts %0d/%0d differ from AR/AW %0d/%0d", beat_rd, beat_wr, ar_count,
                      aw_count));

@@ -378,7 +378,7 @@ module svr_msch_enq
 
       merge = c == ClientHost && merge_rsv_o[c] && mresp_room_i && req.write && cand_live
           && cand_host
-          && !cand_issued && !cand_urgent && cand_fwd_zero && rd_cnt == '0 && !same_write;
+          && !cand_issued && !cand_urgent && cand_fwd_zero && claims == '0 && !same_write;
 
       // read commit
       rd_cmt_o[c] = '0;

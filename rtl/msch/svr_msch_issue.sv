@@ -160,16 +160,36 @@ module svr_msch_issue
   logic                         launch_narrow;
   logic [  PartW-1:0]           launch_part;
   svr_prio_e                    launch_prio;
+  logic [   RunW-1:0]           rd_run_next;
+  logic [   RunW-1:0]           wr_run_next;
   logic [   RunW-1:0]           run_next;
+  logic                         run_capped;
+  logic                         run_at_max;
+
+  function automatic logic [RunW-1:0] next_run(input logic open, input logic [RowW-1:0] open_row,
+                                               input logic [RunW-1:0] run,
+                                               input logic [RowW-1:0] row);
+    if (open && open_row == row) begin
+      return run == '1 ? run : run + 1'b1;
+    end
+    return RunW'(1);
+  endfunction
 
   assign launch_bank = wr_launch_o ? wr_cand_ent_i.bank : rd_cand_ent_i.bank;
   assign launch_row = wr_launch_o ? wr_cand_ent_i.row : rd_cand_ent_i.row;
   assign launch_narrow = wr_launch_o ? wr_cand_ent_i.narrow : rd_cand_ent_i.narrow;
   assign launch_part = wr_launch_o ? wr_cand_ent_i.part : rd_cand_ent_i.part;
   assign launch_prio = wr_launch_o ? wr_cand_ent_i.prio : rd_cand_ent_i.prio;
-  assign run_next = (open_q[launch_bank] && row_q[launch_bank] == launch_row)
-      ? (run_q[launch_bank] == '1 ? run_q[launch_bank] : run_q[launch_bank] + 1'b1)
-      : RunW'(1);
+
+  // Run length of both candidates, computed beside the launch choice so that
+  // only the final pick waits for it
+  assign rd_run_next = next_run(open_q[rd_cand_ent_i.bank], row_q[rd_cand_ent_i.bank],
+                                run_q[rd_cand_ent_i.bank], rd_cand_ent_i.row);
+  assign wr_run_next = next_run(open_q[wr_cand_ent_i.bank], row_q[wr_cand_ent_i.bank],
+                                run_q[wr_cand_ent_i.bank], wr_cand_ent_i.row);
+  assign run_next = wr_launch_o ? wr_run_next : rd_run_next;
+  assign run_capped = wr_launch_o ? wr_run_next >= run_max_i : rd_run_next >= run_max_i;
+  assign run_at_max = wr_launch_o ? wr_run_next == run_max_i : rd_run_next == run_max_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -185,7 +205,7 @@ module svr_msch_issue
     end else begin
       row_upd_valid_o <= rd_launch_o || wr_launch_o;
       cap_prev_q      <= cap_q;
-      cap_q.valid     <= (rd_launch_o || wr_launch_o) && run_next == run_max_i;
+      cap_q.valid     <= (rd_launch_o || wr_launch_o) && run_at_max;
       cap_q.bank      <= launch_bank;
       cap_q.row       <= launch_row;
       if (rd_launch_o || wr_launch_o) begin
@@ -194,7 +214,7 @@ module svr_msch_issue
         run_q[launch_bank]  <= run_next;
         row_upd_bank_o      <= launch_bank;
         row_upd_row_o       <= launch_row;
-        row_upd_capped_o    <= run_next >= run_max_i;
+        row_upd_capped_o    <= run_capped;
       end
     end
   end

@@ -363,26 +363,35 @@ module svr_msch_rdq
   logic [RdIdxW-1:0]                old_idx_q;
   logic [NumClient-1:0]             head_valid;
   logic [NumClient-1:0][RdIdxW-1:0] head_idx;
+  logic [NumClient-1:0][  AgeW-1:0] head_age;
 
   /* verilator lint_off UNUSEDSIGNAL */  // a client may have no read entries
   logic [NumClient-1:0] take;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // FIFO words and head lookups use the index within the client's range
   for (genvar c = 0; c < NumClient; c++) begin : g_age
     if (RdSize[c] == 0) begin : g_none
       assign head_valid[c] = 1'b0;
       assign head_idx[c]   = '0;
+      assign head_age[c]   = '0;
     end else begin : g_range
-      logic [RdSize[c]-1:0] ripe;
-      logic [RdSize[c]-1:0] set_local;
-      logic                 push;
-      logic [RdIdxW-1:0]    push_idx;
-      logic                 fifo_ready;
-      logic                 fifo_valid;
-      logic [RdIdxW-1:0]    fifo_head;
-      logic                 stale;
+      localparam int unsigned LocalW = RdSize[c] > 1 ? $clog2(RdSize[c]) : 1;
 
-      assign ripe = old_q[RdBase[c]+:RdSize[c]] & ~aged_q[RdBase[c]+:RdSize[c]]
+      logic [RdSize[c]-1:0]           ripe;
+      logic [RdSize[c]-1:0]           set_local;
+      logic [RdSize[c]-1:0]           aged_local;
+      logic [RdSize[c]-1:0][AgeW-1:0] age_local;
+      logic                           push;
+      logic [   LocalW-1:0]           push_idx;
+      logic                           fifo_ready;
+      logic                           fifo_valid;
+      logic [   LocalW-1:0]           fifo_head;
+      logic                           stale;
+
+      assign aged_local = aged_q[RdBase[c]+:RdSize[c]];
+      assign age_local  = age_q[RdBase[c]+:RdSize[c]];
+      assign ripe = old_q[RdBase[c]+:RdSize[c]] & ~aged_local
           & ~fwd_q[RdBase[c]+:RdSize[c]] & ~issued_q[RdBase[c]+:RdSize[c]];
 
       // lowest ripe entry of the range
@@ -393,7 +402,7 @@ module svr_msch_rdq
         for (int i = RdSize[c] - 1; i >= 0; i--) begin
           if (ripe[i]) begin
             push      = 1'b1;
-            push_idx  = RdIdxW'(RdBase[c] + i);
+            push_idx  = LocalW'(i);
             set_local = '0;
             set_local[i] = fifo_ready;
           end
@@ -407,7 +416,7 @@ module svr_msch_rdq
       /* verilator lint_on UNUSEDSIGNAL */
 
       svr_fifo #(
-          .Width(RdIdxW),
+          .Width(LocalW),
           .Depth(RdSize[c])
       ) u_age_fifo (
           .clk_i      (clk_i),
@@ -421,9 +430,10 @@ module svr_msch_rdq
           .count_o    (fifo_count)
       );
 
-      assign stale         = fifo_valid && !aged_q[fifo_head];
-      assign head_valid[c] = fifo_valid && aged_q[fifo_head];
-      assign head_idx[c]   = fifo_head;
+      assign stale         = fifo_valid && !aged_local[fifo_head];
+      assign head_valid[c] = fifo_valid && aged_local[fifo_head];
+      assign head_idx[c]   = RdIdxW'(RdBase[c] + int'(fifo_head));
+      assign head_age[c]   = age_local[fifo_head];
     end
   end
 
@@ -444,9 +454,9 @@ module svr_msch_rdq
     best_idx    = '0;
     best_client = '0;
     for (int c = 0; c < NumClient; c++) begin
-      if (head_valid[c] && (!best_found || age_q[head_idx[c]] > best_age)) begin
+      if (head_valid[c] && (!best_found || head_age[c] > best_age)) begin
         best_found  = 1'b1;
-        best_age    = age_q[head_idx[c]];
+        best_age    = head_age[c];
         best_idx    = head_idx[c];
         best_client = '0;
         best_client[c] = 1'b1;

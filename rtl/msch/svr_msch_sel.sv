@@ -19,83 +19,103 @@ module svr_msch_sel
 );
 
   localparam int unsigned NumGroup = N / GroupSize;
-  localparam int unsigned LocalW = $clog2(GroupSize);
+  localparam int unsigned NumLeaf = NumLevel * NumGroup;
+  localparam int unsigned TreeW = $clog2(NumLeaf);
+  localparam int unsigned TreeLeaf = 1 << TreeW;
 
   typedef struct packed {
-    logic              first_valid;
-    logic [LocalW-1:0] first_idx;
-    logic              second_valid;
-    logic [LocalW-1:0] second_idx;
-  } group_cand_t;
+    logic              valid;
+    logic [LevelW-1:0] level;
+    logic [IdxW-1:0]   idx;
+  } cand_t;
 
-  group_cand_t [NumLevel-1:0][NumGroup-1:0] cand_d;
-  group_cand_t [NumLevel-1:0][NumGroup-1:0] cand_q;
-  logic                                     last_valid_q;
-  logic        [    IdxW-1:0]               last_idx_q;
+  typedef struct packed {
+    cand_t first;
+    cand_t second;
+  } pair_t;
+
+  // first two candidates in priority order, a ahead of b
+  function automatic pair_t merge(input pair_t a, input pair_t b);
+    pair_t result;
+    if (a.first.valid) begin
+      result.first  = a.first;
+      result.second = a.second.valid ? a.second : b.first;
+    end else begin
+      result = b;
+    end
+    return result;
+  endfunction
+
+  pair_t [TreeLeaf-1:0] leaf;
+  pair_t                best_d;
+  pair_t                best_q;
+  logic                 last_valid_q;
+  logic  [    IdxW-1:0] last_idx_q;
 
   // ==========================================================================
-  // Stage 1: two lowest entries per level and group
+  // Stage 1: first two eligible entries, level first, then lowest index
   // ==========================================================================
   always_comb begin
+    leaf = '0;
     for (int level = 0; level < NumLevel; level++) begin
       for (int group = 0; group < NumGroup; group++) begin
-        cand_d[level][group] = '0;
+        pair_t cand;
+        cand = '0;
         for (int i = GroupSize - 1; i >= 0; i--) begin
           if (level_i[level][group*GroupSize+i]) begin
-            cand_d[level][group].second_valid = cand_d[level][group].first_valid;
-            cand_d[level][group].second_idx   = cand_d[level][group].first_idx;
-            cand_d[level][group].first_valid  = 1'b1;
-            cand_d[level][group].first_idx    = LocalW'(i);
+            cand.second      = cand.first;
+            cand.first.valid = 1'b1;
+            cand.first.level = LevelW'(level);
+            cand.first.idx   = IdxW'(group * GroupSize + i);
           end
         end
+        leaf[level*NumGroup+group] = cand;
       end
     end
   end
 
+  // balanced merge tree over the groups of every level, merged in place
+  always_comb begin
+    pair_t [TreeLeaf-1:0] node;
+    node = leaf;
+    for (int width = TreeLeaf >> 1; width >= 1; width = width >> 1) begin
+      for (int i = 0; i < width; i++) begin
+        node[i] = merge(node[2*i], node[2*i+1]);
+      end
+    end
+    best_d = node[0];
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cand_q       <= '0;
+      best_q       <= '0;
       last_valid_q <= 1'b0;
       last_idx_q   <= '0;
     end else begin
-      cand_q       <= cand_d;
+      best_q       <= best_d;
       last_valid_q <= taken_i;
       last_idx_q   <= taken_idx_i;
     end
   end
 
   // ==========================================================================
-  // Stage 2: first level, then first group
+  // Stage 2: skip the entry launched in the previous cycle
   // ==========================================================================
   // Stage 1 ran before the previous launch was marked, so that entry is
-  // skipped here in favour of the second candidate of its group.
-  always_comb begin
-    logic              found;
-    logic              valid;
-    logic [LocalW-1:0] local_idx;
-    logic [  IdxW-1:0] first_full;
+  // replaced by the next one in priority order.
+  logic skip;
 
-    found        = 1'b0;
-    pick_valid_o = 1'b0;
-    pick_idx_o   = '0;
-    pick_level_o = '0;
-    for (int level = 0; level < NumLevel; level++) begin
-      for (int group = 0; group < NumGroup; group++) begin
-        first_full = IdxW'(group * GroupSize) + IdxW'(cand_q[level][group].first_idx);
-        if (cand_q[level][group].first_valid && !(last_valid_q && first_full == last_idx_q)) begin
-          valid     = 1'b1;
-          local_idx = cand_q[level][group].first_idx;
-        end else begin
-          valid     = cand_q[level][group].first_valid && cand_q[level][group].second_valid;
-          local_idx = cand_q[level][group].second_idx;
-        end
-        if (valid && !found) begin
-          found        = 1'b1;
-          pick_valid_o = 1'b1;
-          pick_idx_o   = IdxW'(group * GroupSize) + IdxW'(local_idx);
-          pick_level_o = LevelW'(level);
-        end
-      end
+  assign skip = last_valid_q && best_q.first.idx == last_idx_q;
+
+  always_comb begin
+    if (skip) begin
+      pick_valid_o = best_q.first.valid && best_q.second.valid;
+      pick_idx_o   = best_q.second.idx;
+      pick_level_o = best_q.second.level;
+    end else begin
+      pick_valid_o = best_q.first.valid;
+      pick_idx_o   = best_q.first.idx;
+      pick_level_o = best_q.first.level;
     end
   end
 

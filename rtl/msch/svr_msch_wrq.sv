@@ -108,6 +108,8 @@ module svr_msch_wrq
   logic            [ WrqDepth-1:0]             aged_q;
   logic            [ WrqDepth-1:0]             aged_set;
   logic            [ WrqDepth-1:0][WrIdxW-1:0] waw_idx_q;
+  logic            [ WrqDepth-1:0]             succ_q;
+  logic            [ WrqDepth-1:0][WrIdxW-1:0] succ_idx_q;
   logic            [ WrqDepth-1:0][  CntW-1:0] rd_cnt_q;
   logic            [ WrqDepth-1:0][  CntW-1:0] fwd_cnt_q;
   logic            [ WrqDepth-1:0][  CntW-1:0] fwd_cnt_d;
@@ -197,51 +199,51 @@ module svr_msch_wrq
   // ==========================================================================
   // Entry updates
   // ==========================================================================
-  // an urgent write makes the older write it waits for urgent too
+  // An urgent write makes the older write it waits for urgent too. Only the
+  // next write of a line waits for a write, so each entry looks up that one.
   always_comb begin
-    urgent_up = '0;
-    for (int j = 0; j < WrqDepth; j++) begin
-      if (urgent_q[j] && waw_q[j]) begin
-        urgent_up[waw_idx_q[j]] = 1'b1;
-      end
+    for (int i = 0; i < WrqDepth; i++) begin
+      urgent_up[i] = succ_q[i] && urgent_q[succ_idx_q[i]];
     end
   end
 
   // forwarded reads pending per write; a freed entry always left with zero,
   // so a read of a higher lane can count a write committed in its cycle
+  localparam int unsigned IncW = $clog2(NumClient + 1);
+
   always_comb begin
     for (int i = 0; i < WrqDepth; i++) begin
-      fwd_cnt_d[i] = fwd_cnt_q[i];
+      logic [IncW-1:0] inc;
+      inc = '0;
       for (int c = 0; c < NumClient; c++) begin
-        if (fwd_inc_i[c] && rd_widx_i[c] == WrIdxW'(i)) begin
-          fwd_cnt_d[i] = fwd_cnt_d[i] + 1'b1;
-        end
+        inc = inc + IncW'(fwd_inc_i[c] && rd_widx_i[c] == WrIdxW'(i));
       end
-      if (fwd_dec_i && fwd_dec_idx_i == WrIdxW'(i)) begin
-        fwd_cnt_d[i] = fwd_cnt_d[i] - 1'b1;
-      end
+      fwd_cnt_d[i] = fwd_cnt_q[i] + CntW'(inc)
+          - CntW'(fwd_dec_i && fwd_dec_idx_i == WrIdxW'(i));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q   <= '0;
-      issued_q  <= '0;
-      host_q    <= '0;
-      newest_q  <= '0;
-      waw_q     <= '0;
-      urgent_q  <= '0;
-      busy_q    <= '0;
-      cov_lo_q  <= '0;
-      cov_hi_q  <= '0;
-      old_q     <= '0;
-      aged_q    <= '0;
-      waw_idx_q <= '0;
-      rd_cnt_q  <= '0;
-      fwd_cnt_q <= '0;
-      age_q     <= '0;
-      ent_q     <= '0;
-      meta_q    <= '0;
+      valid_q    <= '0;
+      issued_q   <= '0;
+      host_q     <= '0;
+      newest_q   <= '0;
+      waw_q      <= '0;
+      urgent_q   <= '0;
+      busy_q     <= '0;
+      cov_lo_q   <= '0;
+      cov_hi_q   <= '0;
+      old_q      <= '0;
+      aged_q     <= '0;
+      waw_idx_q  <= '0;
+      succ_q     <= '0;
+      succ_idx_q <= '0;
+      rd_cnt_q   <= '0;
+      fwd_cnt_q  <= '0;
+      age_q      <= '0;
+      ent_q      <= '0;
+      meta_q     <= '0;
     end else begin
       for (int i = 0; i < WrqDepth; i++) begin
         if (valid_q[i] && !issued_q[i] && age_q[i] != '1) begin
@@ -303,6 +305,7 @@ module svr_msch_wrq
               newest_q[i]  <= 1'b1;
               waw_q[i]     <= cmt_i[c].wait_wr;
               waw_idx_q[i] <= cmt_i[c].wait_idx;
+              succ_q[i]    <= 1'b0;
               urgent_q[i]  <= 1'b0;
               // only the host lane stores its line after the commit
               busy_q[i]    <= c == ClientHost;
@@ -319,10 +322,12 @@ module svr_msch_wrq
         end
       end
 
-      // a newer write to the line takes over as newest
+      // a newer write to the line takes over as newest and waits for it
       for (int c = 0; c < NumClient; c++) begin
         if (cmt_i[c].valid && !cmt_i[c].merge && cmt_i[c].wait_wr) begin
-          newest_q[cmt_i[c].wait_idx] <= 1'b0;
+          newest_q[cmt_i[c].wait_idx]   <= 1'b0;
+          succ_q[cmt_i[c].wait_idx]     <= 1'b1;
+          succ_idx_q[cmt_i[c].wait_idx] <= cmt_i[c].idx;
         end
       end
 
@@ -419,19 +424,21 @@ module svr_msch_wrq
     end
 
     if (Small) begin : g_flops
-      svr_msch_wline_t mem_q[Words];
-      svr_msch_wline_t rd_data_q;
+      svr_msch_wline_t  mem_q     [Words];
+      logic [AddrW-1:0] rd_addr_q;
 
+      // The address is registered rather than the line. The word read cannot
+      // change before it is used, because its entry is held until its BRESP.
       always_ff @(posedge clk_i) begin
         if (wr_en) begin
           mem_q[wr_addr] <= wr_data;
         end
         if (rd_en) begin
-          rd_data_q <= mem_q[rd_addr];
+          rd_addr_q <= rd_addr;
         end
       end
 
-      assign ram_rd_data[c] = rd_data_q;
+      assign ram_rd_data[c] = mem_q[rd_addr_q];
     end else begin : g_ram
       svr_ram_1r1w #(
           .Words(Words),
@@ -593,24 +600,30 @@ module svr_msch_wrq
   logic [WrIdxW-1:0]                old_idx_q;
   logic [NumClient-1:0]             head_valid;
   logic [NumClient-1:0][WrIdxW-1:0] head_idx;
+  logic [NumClient-1:0][  AgeW-1:0] head_age;
 
   logic [NumClient-1:0] take;
 
   for (genvar c = 0; c < NumClient; c++) begin : g_age
-    logic [WrSize[c]-1:0] ripe;
-    logic [WrSize[c]-1:0] set_local;
-    logic                 push;
-    logic [WrIdxW-1:0]    push_idx;
-    logic                 fifo_ready;
-    logic                 fifo_valid;
-    logic [WrIdxW-1:0]    fifo_head;
-    logic                 stale;
+    localparam int unsigned LocalW = $clog2(WrSize[c]);
+
+    logic [WrSize[c]-1:0]           ripe;
+    logic [WrSize[c]-1:0]           set_local;
+    logic [WrSize[c]-1:0]           aged_local;
+    logic [WrSize[c]-1:0][AgeW-1:0] age_local;
+    logic                           push;
+    logic [   LocalW-1:0]           push_idx;
+    logic                           fifo_ready;
+    logic                           fifo_valid;
+    logic [   LocalW-1:0]           fifo_head;
+    logic                           stale;
     /* verilator lint_off UNUSEDSIGNAL */  // occupancy is not needed
     logic [$clog2(WrSize[c]+1)-1:0] fifo_count;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign ripe = old_q[WrBase[c]+:WrSize[c]] & ~aged_q[WrBase[c]+:WrSize[c]]
-        & ~issued_q[WrBase[c]+:WrSize[c]];
+    assign aged_local = aged_q[WrBase[c]+:WrSize[c]];
+    assign age_local  = age_q[WrBase[c]+:WrSize[c]];
+    assign ripe = old_q[WrBase[c]+:WrSize[c]] & ~aged_local & ~issued_q[WrBase[c]+:WrSize[c]];
 
     always_comb begin
       push      = 1'b0;
@@ -619,7 +632,7 @@ module svr_msch_wrq
       for (int i = WrSize[c] - 1; i >= 0; i--) begin
         if (ripe[i]) begin
           push         = 1'b1;
-          push_idx     = WrIdxW'(WrBase[c] + i);
+          push_idx     = LocalW'(i);
           set_local    = '0;
           set_local[i] = fifo_ready;
         end
@@ -629,7 +642,7 @@ module svr_msch_wrq
     assign aged_set[WrBase[c]+:WrSize[c]] = set_local;
 
     svr_fifo #(
-        .Width(WrIdxW),
+        .Width(LocalW),
         .Depth(WrSize[c])
     ) u_age_fifo (
         .clk_i      (clk_i),
@@ -643,9 +656,10 @@ module svr_msch_wrq
         .count_o    (fifo_count)
     );
 
-    assign stale         = fifo_valid && !aged_q[fifo_head];
-    assign head_valid[c] = fifo_valid && aged_q[fifo_head];
-    assign head_idx[c]   = fifo_head;
+    assign stale         = fifo_valid && !aged_local[fifo_head];
+    assign head_valid[c] = fifo_valid && aged_local[fifo_head];
+    assign head_idx[c]   = WrIdxW'(WrBase[c] + int'(fifo_head));
+    assign head_age[c]   = age_local[fifo_head];
   end
 
   // The oldest live head moves to the old slot when the slot is empty,
@@ -665,9 +679,9 @@ module svr_msch_wrq
     best_idx    = '0;
     best_client = '0;
     for (int c = 0; c < NumClient; c++) begin
-      if (head_valid[c] && (!best_found || age_q[head_idx[c]] > best_age)) begin
+      if (head_valid[c] && (!best_found || head_age[c] > best_age)) begin
         best_found  = 1'b1;
-        best_age    = age_q[head_idx[c]];
+        best_age    = head_age[c];
         best_idx    = head_idx[c];
         best_client = '0;
         best_client[c] = 1'b1;
