@@ -57,6 +57,74 @@
     end
   end
 
+  // Host W beats, for tests that order a read after a write's data beat
+  longint unsigned tier_w_beats = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && s_wvalid && s_wready) tier_w_beats++;
+  end
+
+  // Memory-port reads of the frame pool and writes to the chunk pool, and
+  // memory writes into one watched frame checked against lines that must
+  // never land there
+  longint unsigned tier_frame_ar = 0;
+  longint unsigned tier_chunk_ar = 0;
+  longint unsigned tier_chunk_aw = 0;
+  longint unsigned tier_ring1_aw = 0;
+  longint unsigned tier_maw_q[$];
+  bit [511:0]      tier_mw_q[$];
+  longint unsigned tier_watch_base = 0;
+  bit [511:0]      tier_watch_lines[$];
+  int              tier_watch_hits = 0;
+
+  function automatic bit in_frame_pool(longint unsigned addr);
+    return addr >= 64'(FramePoolBase) * 4096 && addr < (64'(FramePoolBase) + 64'(tier_frames)) * 4096;
+  endfunction
+
+  function automatic bit in_chunk_pool(longint unsigned addr);
+    return addr >= 64'(ChunkPoolBase) * 512 && addr < (64'(ChunkPoolBase) + 64'(tier_chunks)) * 512;
+  endfunction
+
+  always @(posedge clk) begin
+    longint unsigned addr;
+    bit [511:0]      data;
+    if (rst_n) begin
+      if (m_arvalid && m_arready && in_frame_pool(64'(m_araddr))) tier_frame_ar++;
+      if (m_arvalid && m_arready && in_chunk_pool(64'(m_araddr))) tier_chunk_ar++;
+      if (m_awvalid && m_awready && in_chunk_pool(64'(m_awaddr))) tier_chunk_aw++;
+      if (m_awvalid && m_awready && 64'(m_awaddr) >> 12 == 64'(RingFrame) + 1) tier_ring1_aw++;
+      if (m_awvalid && m_awready) tier_maw_q.push_back(64'(m_awaddr));
+      if (m_wvalid && m_wready) tier_mw_q.push_back(m_wdata);
+      while (tier_maw_q.size() > 0 && tier_mw_q.size() > 0) begin
+        addr = tier_maw_q.pop_front();
+        data = tier_mw_q.pop_front();
+        if (addr >= tier_watch_base && addr < tier_watch_base + 4096) begin
+          foreach (tier_watch_lines[k]) if (tier_watch_lines[k] == data) tier_watch_hits++;
+        end
+      end
+    end
+  end
+
+  // Copy reads of every line of a frame
+  function automatic void watch_frame_reads(longint unsigned frame);
+    for (int line = 0; line < PageLines; line++) tier_ar_seen[frame + 64 * longint'(line)] = 0;
+  endfunction
+
+  function automatic int frame_reads_max(longint unsigned frame);
+    int most = 0;
+    for (int line = 0; line < PageLines; line++) begin
+      if (tier_ar_seen[frame + 64 * longint'(line)] > most)
+        most = tier_ar_seen[frame + 64 * longint'(line)];
+    end
+    return most;
+  endfunction
+
+  function automatic int frame_reads_sum(longint unsigned frame);
+    int total = 0;
+    for (int line = 0; line < PageLines; line++) total += tier_ar_seen[frame + 64 * longint'(line)];
+    return total;
+  endfunction
+
   // ==========================================================================
   // Setup
   // ==========================================================================
@@ -224,6 +292,27 @@
     tier_sweep(part, TierNoSweep, TierNoSweep);
   endtask
 
+  task automatic host_idle(int limit = 400000);
+    int guard = 0;
+    while (!u_host.idle() || svr_sb_outstanding() > 0) begin
+      @(negedge clk);
+      guard++;
+      if (guard > limit)
+        fail($sformatf("host traffic open after %0d cycles: %0d bursts", limit,
+                       svr_sb_outstanding()));
+    end
+  endtask
+
+  // Wait for the data beat of the one write just queued
+  task automatic wait_w_beat(longint unsigned mark, string what);
+    int guard = 0;
+    while (tier_w_beats == mark) begin
+      clocks(1);
+      guard++;
+      if (guard > 100000) fail($sformatf("%s: W beat never accepted", what));
+    end
+  endtask
+
   task automatic long_quiet(int cycles_quiet = 600);
     int guard = 0;
     quiesce(400000);
@@ -237,7 +326,9 @@
   // ==========================================================================
   // Final walk with the allocator's accounting
   // ==========================================================================
-  task automatic tier_final_walk();
+  // Without the flush, the walk takes the descriptors that DRAM holds, which
+  // a test may use after a region commit has written them back
+  task automatic tier_final_walk(bit flush = 1'b1);
     int          count;
     int          more;
     int          found;
@@ -250,7 +341,7 @@
     for (int part = 0; part < NumPart; part++) tier_sweep(part, TierNoSweep, TierNoSweep);
     csr_write(SVR_TIER_PROMOTE, 0);
     long_quiet();
-    flush_descriptors();
+    if (flush) flush_descriptors();
     pool_sync();
     long_quiet(100);
     for (int stack = 0; stack < NumStacks; stack++) begin
@@ -527,8 +618,14 @@
     quiesce();
     expect_frames(1, 2, "after the woken write");
 
-    // nothing left to free: pages 1 and 2 are incompressible, so the write
-    // to page 3 is refused after a lap (code 13) and its line stays zero
+    // nothing left to free: page 2 is filled with incompressible lines like
+    // page 1, so the forced sweep can demote neither, and the write to page 3
+    // is refused after a lap (code 13) and its line stays zero
+    for (int line = 0; line < PageLines; line++) begin
+      if (line != 11) random_write(1, host_addr(TierRgn, 2, line), 0, 6, 1, KindRandom, 0, rng);
+    end
+    quiesce();
+    expect_frames(1, 2, "page 2 filled");
     void'(svr_sb_option(SvrSbOptTierSpace, 1));
     slverr_before = tier_b_slverr;
     random_write(1, host_addr(TierRgn, 3, 0), 0, 6, 1, KindRandom, 0, rng);
@@ -679,14 +776,25 @@
     csr_read(svr_part_addr(1, SVR_PART_FRAME_RSV), value);
     if (value != 30) fail($sformatf("reservation raise to 30 reads back %0d", value));
 
-    // 10 left for others: partition 2 gets 10 pages, the 11th is refused
-    void'(svr_sb_option(SvrSbOptTierSpace, 1));
+    // 10 left for others: partition 2 fills 10 pages with incompressible
+    // lines, so that its forced sweep can demote none of them, and the first
+    // writes of two more pages are refused after a lap
     slverr_before = tier_b_slverr;
-    for (int page = 0; page < 12; page++)
+    for (int page = 0; page < 10; page++) begin
+      for (int line = 0; line < PageLines; line++)
+        random_write(2, host_addr(TierRgn, 32 + page, line), 0, 6, 1, KindRandom, 0, rng);
+    end
+    quiesce(800000);
+    expect_frames(2, 10, "partition 2 beside a reservation of 30");
+    if (tier_b_slverr != slverr_before)
+      fail($sformatf("%0d writes of partition 2 refused within the shared frames",
+                     tier_b_slverr - slverr_before));
+    void'(svr_sb_option(SvrSbOptTierSpace, 1));
+    for (int page = 10; page < 12; page++)
       random_write(2, host_addr(TierRgn, 32 + page, 0), 0, 6, 1, KindRandom, 0, rng);
     quiesce(800000);
     void'(svr_sb_option(SvrSbOptTierSpace, 0));
-    expect_frames(2, 10, "partition 2 beside a reservation of 30");
+    expect_frames(2, 10, "partition 2 after the refused first writes");
     if (tier_b_slverr != slverr_before + 2)
       fail($sformatf("%0d writes refused beyond the shared frames, expected 2",
                      tier_b_slverr - slverr_before));
@@ -748,8 +856,11 @@
     tier_region(TierRgn, TierPage, 32, TierDescFrame);
 
     // 16 frames to partition 3's own list, 48 shared; chunks 64 own, 192
-    // shared. The reservations are raised after the pushes, so no entry is
-    // owed and none moves between the lists.
+    // shared. Entries may move between the own and the shared lists in the
+    // background after a reservation change, and the specification does not
+    // bound when that ends, so the split between the lists is not checked.
+    // Each pool's total and each chunk half's total are, with nothing lost;
+    // they must hold once the lists have settled.
     free_push(3, 1'b0, FramePoolBase, 16);
     free_push(SharedList, 1'b0, FramePoolBase + 16, 48);
     free_push(3, 1'b1, ChunkPoolBase, 64);
@@ -757,18 +868,30 @@
     tier_part(3, 32, 16, 128, 64);
     check_reg(svr_part_addr(3, SVR_PART_FRAME_RSV), 16, "PART_FRAME_RSV of partition 3");
     check_reg(svr_part_addr(3, SVR_PART_CHUNK_RSV), 64, "PART_CHUNK_RSV of partition 3");
-    pool_sync();
-    stack_status(3, count, lost);
-    if (count != 16 || lost != 0) fail($sformatf("frame list 3: %0d free %0d lost", count, lost));
-    stack_status(SharedList, count, lost);
-    if (count != 48 || lost != 0) fail($sformatf("shared frames: %0d free %0d lost", count, lost));
-    // chunk pointers alternate halves every 16 (bit 4 is the bank bit)
-    for (int half = 0; half < 2; half++) begin
-      stack_status(17 + 2 * 3 + half, half_count[half], lost);
-      if (half_count[half] != 32) fail($sformatf("chunk list 3 half %0d holds %0d", half,
-                                                 half_count[half]));
-      stack_status(17 + 2 * SharedList + half, count, lost);
-      if (count != 96) fail($sformatf("shared chunk half %0d holds %0d", half, count));
+    for (int tries = 0; ; tries++) begin
+      int unsigned frames_free;
+      int unsigned lost_any;
+      pool_sync();
+      stack_status(3, count, lost);
+      frames_free = count;
+      lost_any    = lost;
+      stack_status(SharedList, count, lost);
+      frames_free += count;
+      lost_any    |= lost;
+      // chunk pointers alternate halves every 16 (bit 4 is the bank bit)
+      for (int half = 0; half < 2; half++) begin
+        stack_status(17 + 2 * 3 + half, half_count[half], lost);
+        lost_any |= lost;
+        stack_status(17 + 2 * SharedList + half, count, lost);
+        half_count[half] += count;
+        lost_any |= lost;
+      end
+      if (frames_free == 64 && half_count[0] == 128 && half_count[1] == 128 && lost_any == 0)
+        break;
+      if (tries == 40)
+        fail($sformatf({"free lists never settle: %0d frames, chunk halves %0d and %0d, ",
+                        "lost 0x%0h"}, frames_free, half_count[0], half_count[1], lost_any));
+      clocks(2000);
     end
 
     // use them, free some by clears and the sweep, and sync again
@@ -1090,6 +1213,7 @@
     int              cls[64];
     bit [511:0]      desc;
     longint unsigned frame;
+    longint unsigned mark;
     int              guard = 0;
     watchdog = 2000000;
     tier_init(1, 64);
@@ -1108,7 +1232,7 @@
     tier_ar_seen[frame] = 0;
     tier_ar_seen[frame + 63 * 64] = 0;
 
-    // the scheduler's write queue fills while AWREADY is low
+    // the late write waits in the scheduler's write queue while AWREADY is low
     u_ddr.set_ready(0, 100, 100);
     tier_sweep(1, 0, 0);
     while (tier_ar_seen[frame] == 0) begin
@@ -1116,14 +1240,21 @@
       guard++;
       if (guard > 200000) fail("the demotion never read line 0");
     end
+    mark = tier_w_beats;
     write_line(1, host_addr(TierRgn, 0, 0), checked_line(8, rng));
+    wait_w_beat(mark, "late write");
+    clocks(500);
+
+    // A copy engine may need its destination writes answered before it
+    // reads on, so the memory port takes writes again, slowly, until the
+    // first pass has read line 63
+    u_ddr.set_ready(20, 100, 100);
     guard = 0;
     while (tier_ar_seen[frame + 63 * 64] == 0) begin
       clocks(1);
       guard++;
-      if (guard > 200000) fail("the demotion never read line 63");
+      if (guard > 400000) fail("the demotion never read line 63");
     end
-    clocks(500);
     u_ddr.set_ready(100, 100, 100);
 
     // once the frame is freed, partition 2 can only get that frame; the
@@ -1284,6 +1415,651 @@
   endtask
 
   // ==========================================================================
+  // A line grows past its last slot with reads of its page in flight
+  // ==========================================================================
+  // Every slot of both pages is taken, so the first of five growing lines in
+  // a round needs a repack. Reads of the page are in flight around each
+  // growing write, and a read of the line whose AR follows the write's data
+  // beat must return the written line although the write waits.
+  task automatic test_tier_grow_inflight();
+    bit [511:0]      layout_old[2];
+    bit [511:0]      layout_new;
+    longint unsigned mark;
+    bit              same;
+    watchdog = 4000000;
+    tier_init(32, 512);
+    tier_part(1, 16, 0, 256, 0);
+    tier_region(TierRgn, TierPage, 8, TierDescFrame);
+    build_slotted(TierRgn, 0, 2, 1, rng);
+    for (int page = 0; page < 2; page++) begin
+      write_line(1, host_addr(TierRgn, page, 20), checked_line(8, rng));
+      write_line(1, host_addr(TierRgn, page, 21), checked_line(8, rng));
+    end
+    quiesce();
+    flush_descriptors();
+    for (int page = 0; page < 2; page++) layout_old[page] = dram_desc(TierRgn, page);
+
+    u_ddr.set_latency(300);
+    u_ddr.set_ready(100, 100, 40);
+    for (int round = 0; round < 3; round++) begin
+      for (int page = 0; page < 2; page++) begin
+        read_page(TierRgn, page, 1);
+        for (int step = 0; step < 5; step++) begin
+          int line = 24 + 5 * round + step;
+          read_line(1, host_addr(TierRgn, page, line));
+          mark = tier_w_beats;
+          write_line(1, host_addr(TierRgn, page, line), checked_line(8, rng));
+          wait_w_beat(mark, "growing write");
+          read_line(1, host_addr(TierRgn, page, line));
+          read_line(1, host_addr(TierRgn, page, 3));
+        end
+        read_page(TierRgn, page, 1);
+      end
+    end
+    quiesce(800000);
+    u_ddr.set_latency(80);
+    u_ddr.set_ready(100, 100, 100);
+
+    // the growth was past the last slot: the layout changed
+    flush_descriptors();
+    for (int page = 0; page < 2; page++) begin
+      layout_new = dram_desc(TierRgn, page);
+      same  = svr_dpi_desc_get(layout_new, SvrDfTier, 0) == 0;
+      for (int chunk = 0; chunk < 8; chunk++) begin
+        if (svr_dpi_desc_get(layout_new, SvrDfChunk, chunk)
+            != svr_dpi_desc_get(layout_old[page], SvrDfChunk, chunk)) same = 1'b0;
+      end
+      if (same) fail($sformatf("page %0d kept its layout after lines grew past its slots: %s", page,
+                               svr_dpi_desc_str(layout_new)));
+      read_page(TierRgn, page, 1);
+    end
+    tier_final_walk();
+  endtask
+
+  // ==========================================================================
+  // A page promoted while its demotion is still writing back
+  // ==========================================================================
+  // The pool has one frame, so the promotion can only take the frame that
+  // the demotion frees, and only once its host writes and reads are done.
+  task automatic test_tier_promote_pending();
+    int              cls[64];
+    bit [511:0]      desc;
+    longint unsigned frame;
+    longint unsigned chunk_reads;
+    int              guard = 0;
+    int              after_commit = -1;
+    watchdog = 3000000;
+    tier_init(1, 64);
+    tier_part(1, 8, 0, 64, 0);
+    tier_region(TierRgn, TierPage, 8, TierDescFrame);
+    classes_for_chunks(2, cls);
+    write_page(TierRgn, 0, 1, cls, rng);
+    quiesce();
+    flush_descriptors();
+    desc  = dram_desc(TierRgn, 0);
+    frame = frame_addr(svr_dpi_desc_get(desc, SvrDfChunk, 0));
+    tier_ar_seen[frame] = 0;
+
+    // slow writes keep host writes pending downstream across the commit
+    u_ddr.set_ready(30, 100, 100);
+    u_ddr.set_latency(150);
+    tier_sweep(1, 0, 0);
+    while (tier_ar_seen[frame] == 0) begin
+      clocks(1);
+      guard++;
+      if (guard > 200000) fail("the demotion never read line 0");
+    end
+    tier_sweep(1, TierNoSweep, TierNoSweep);
+    csr_write(SVR_TIER_SAMPLE, 0);
+    csr_write(SVR_TIER_PROMOTE, 1);
+    chunk_reads = tier_chunk_ar;
+
+    // writes of the same classes and a stream of reads, which turn the page
+    // hot as soon as it is compressed, until well after its first read from
+    // chunks, which only a committed demotion explains
+    for (int step = 0; step < 6000 && after_commit != 0; step++) begin
+      int line = int'(next(rng) % 64);
+      if (step % 4 == 0) write_line(1, host_addr(TierRgn, 0, line), checked_line(cls[line], rng));
+      read_line(1, host_addr(TierRgn, 0, int'(next(rng) % 64)));
+      clocks(int'(next(rng) % 30));
+      if (after_commit < 0 && tier_chunk_ar > chunk_reads) after_commit = 1000;
+      else if (after_commit > 0) after_commit--;
+    end
+    quiesce(600000);
+    u_ddr.set_ready(100, 100, 100);
+    u_ddr.set_latency(80);
+    csr_write(SVR_TIER_PROMOTE, 0);
+    if (after_commit != 0) fail("the page was never read in its compressed layout");
+
+    flush_descriptors();
+    desc = dram_desc(TierRgn, 0);
+    if (svr_dpi_desc_get(desc, SvrDfTier, 0) != 1)
+      fail($sformatf("the demoted page was not promoted: %s", svr_dpi_desc_str(desc)));
+    if (frame_addr(svr_dpi_desc_get(desc, SvrDfChunk, 0)) != frame)
+      fail("the promotion took a frame that the pool does not hold");
+    read_page(TierRgn, 0, 1);
+    tier_final_walk();
+  endtask
+
+  // ==========================================================================
+  // A partition's chunk quota falls below its use mid-repack
+  // ==========================================================================
+  // The repack's destination is charged before the quota falls, so the
+  // repack commits and its waiting write completes; use never rises past
+  // what was charged at the fall, and a later repack finds no headroom and
+  // its write is refused (code 13) with the line unchanged.
+  task automatic test_tier_quota_drop_repack();
+    int unsigned base;
+    int unsigned now;
+    int unsigned peak;
+    int unsigned err;
+    int          okay_before;
+    int          slverr_before;
+    int          guard = 0;
+    watchdog = 4000000;
+    tier_init(32, 512);
+    tier_part(1, 16, 0, 256, 0);
+    tier_region(TierRgn, TierPage, 8, TierDescFrame);
+    build_slotted(TierRgn, 0, 2, 1, rng);
+    for (int page = 0; page < 2; page++) begin
+      write_line(1, host_addr(TierRgn, page, 20), checked_line(8, rng));
+      write_line(1, host_addr(TierRgn, page, 21), checked_line(8, rng));
+    end
+    quiesce();
+    cnt_chunks(1, base);
+
+    // the new layout takes three chunks (packed end 1,216 plus two slots)
+    u_ddr.set_latency(300);
+    u_ddr.set_ready(100, 100, 40);
+    okay_before   = tier_b_okay;
+    slverr_before = tier_b_slverr;
+    write_line(1, host_addr(TierRgn, 0, 30), checked_line(8, rng));
+    do begin
+      cnt_chunks(1, now);
+      guard++;
+      if (guard > 40000) fail($sformatf("repack destination never charged: %0d chunks", now));
+    end while (now < base + 3);
+    if (tier_b_okay != okay_before || tier_b_slverr != slverr_before)
+      fail("the repack ended before the quota could fall during it");
+    csr_write(svr_part_addr(1, SVR_PART_CHUNK_QUOTA), base);
+    tier_cq[1] = base;
+    peak = now;
+    guard = 0;
+    while (tier_b_okay == okay_before && tier_b_slverr == slverr_before) begin
+      cnt_chunks(1, now);
+      if (now > peak) peak = now;
+      guard++;
+      if (guard > 100000) fail("the write waiting for the repack never completed");
+    end
+    if (peak > base + 3)
+      fail($sformatf("chunks charged rose to %0d after the quota fell to %0d", peak, base));
+    if (tier_b_slverr != slverr_before)
+      fail("the write of a repack whose destination was charged before the quota fell was refused");
+    quiesce(400000);
+    u_ddr.set_latency(80);
+    u_ddr.set_ready(100, 100, 100);
+    long_quiet();
+    cnt_chunks(1, now);
+    if (now < base) fail($sformatf("%0d chunks charged after the repack, below the %0d before", now,
+                                   base));
+
+    // no headroom left: the next repack is refused
+    csr_write(SVR_ERR_STATUS, SVR_ERR_STATUS_MASK);
+    void'(svr_sb_option(SvrSbOptTierSpace, 1));
+    slverr_before = tier_b_slverr;
+    write_line(1, host_addr(TierRgn, 1, 30), checked_line(8, rng));
+    quiesce(600000);
+    void'(svr_sb_option(SvrSbOptTierSpace, 0));
+    if (tier_b_slverr != slverr_before + 1)
+      fail("a write whose repack finds the chunk quota used was not refused");
+    csr_read(SVR_ERR_STATUS, err);
+    if ((err & (32'd1 << SVR_ERR_CODE_SPACE)) == 0)
+      fail($sformatf("code 13 not in ERR_STATUS 0x%08h", err));
+    read_line(1, host_addr(TierRgn, 1, 30));
+    for (int page = 0; page < 2; page++) read_page(TierRgn, page, 1);
+    tier_final_walk();
+  endtask
+
+  // ==========================================================================
+  // A destination write error during a promotion poisons only that page
+  // ==========================================================================
+  task automatic test_tier_dest_slverr();
+    int              cls[64];
+    int              cls_raw[64];
+    longint unsigned frames[3];
+    bit [511:0]      desc;
+    int unsigned     err;
+    longint unsigned slverr_before;
+    int              guard = 0;
+    watchdog = 3000000;
+    tier_init(3, 128);
+    tier_part(1, 8, 0, 64, 0);
+    tier_region(TierRgn, TierPage, 8, TierDescFrame);
+    // page 2 is incompressible, so the sweep skips it, and it keeps its frame
+    // while pages 0 and 1 are demoted
+    classes_for_chunks(2, cls);
+    for (int page = 0; page < 2; page++) write_page(TierRgn, page, 1, cls, rng);
+    for (int line = 0; line < PageLines; line++) cls_raw[line] = 8;
+    write_page(TierRgn, 2, 1, cls_raw, rng);
+    quiesce();
+    flush_descriptors();
+    for (int page = 0; page < 3; page++)
+      frames[page] = frame_addr(svr_dpi_desc_get(dram_desc(TierRgn, page), SvrDfChunk, 0));
+    sweep_down(1, 1);
+    long_quiet();
+    flush_descriptors();
+    for (int page = 0; page < 3; page++) begin
+      if (svr_dpi_desc_get(dram_desc(TierRgn, page), SvrDfTier, 0) != (page == 2))
+        fail($sformatf("page %0d in the wrong tier before the promotion: %s", page,
+                       svr_dpi_desc_str(dram_desc(TierRgn, page))));
+    end
+
+    // line 9 of either free frame fails on its first write
+    for (int page = 0; page < 2; page++) u_ddr.inject_error(1'b1, longint'(frames[page] + 9 * 64), 1);
+    svr_sb_tier_may_poison(longint'(cycle), longint'(host_addr(TierRgn, 0, 0)), 0);
+    csr_write(SVR_ERR_STATUS, SVR_ERR_STATUS_MASK);
+    csr_write(SVR_TIER_SAMPLE, 0);
+    csr_write(SVR_TIER_PROMOTE, 1);
+    do begin
+      read_line(1, host_addr(TierRgn, 0, int'(next(rng) % 64)));
+      clocks(50);
+      csr_read(SVR_ERR_STATUS, err);
+      guard++;
+      if (guard > 4000) fail($sformatf("no copy error logged, ERR_STATUS 0x%08h", err));
+    end while ((err & (32'd1 << SVR_ERR_CODE_COPY)) == 0);
+    csr_write(SVR_TIER_PROMOTE, 0);
+    for (int page = 0; page < 2; page++) u_ddr.inject_error(1'b1, longint'(frames[page] + 9 * 64), 0);
+    quiesce();
+    long_quiet();
+    flush_descriptors();
+    desc = dram_desc(TierRgn, 0);
+    if (svr_dpi_desc_get(desc, SvrDfPoison, 0) != 1 || svr_dpi_desc_get(desc, SvrDfTier, 0) != 0)
+      fail($sformatf("page 0 not poisoned in its compressed layout: %s", svr_dpi_desc_str(desc)));
+    for (int page = 1; page < 3; page++) begin
+      if (svr_dpi_desc_get(dram_desc(TierRgn, page), SvrDfPoison, 0) != 0)
+        fail($sformatf("page %0d poisoned by page 0's destination write error", page));
+    end
+    slverr_before = u_host.resp_count[RespSlverr];
+    read_line(1, host_addr(TierRgn, 0, 3));
+    quiesce();
+    if (u_host.resp_count[RespSlverr] != slverr_before + 1)
+      fail("read of the poisoned page not answered SLVERR");
+
+    // the engine moves on: page 1 is promoted into a frame
+    csr_write(SVR_TIER_PROMOTE, 1);
+    guard = 0;
+    forever begin
+      int unsigned value;
+      read_line(1, host_addr(TierRgn, 1, int'(next(rng) % 64)));
+      clocks(100);
+      cnt_frames(1, value);
+      if (value == 2) break;
+      guard++;
+      if (guard > 2000) fail("page 1 never promoted after page 0's copy error");
+    end
+
+    // the promotion has its frame; it ends before promotion is switched off
+    guard = 0;
+    do begin
+      quiesce();
+      long_quiet();
+      flush_descriptors();
+      desc = dram_desc(TierRgn, 1);
+      guard++;
+    end while (svr_dpi_desc_get(desc, SvrDfTier, 0) != 1 && guard < 20);
+    csr_write(SVR_TIER_PROMOTE, 0);
+    if (svr_dpi_desc_get(desc, SvrDfTier, 0) != 1 || svr_dpi_desc_get(desc, SvrDfPoison, 0) != 0)
+      fail($sformatf("page 1 after its promotion: %s", svr_dpi_desc_str(desc)));
+    for (int page = 1; page < 3; page++) read_page(TierRgn, page, 1);
+    tier_final_walk();
+  endtask
+
+  // ==========================================================================
+  // Region commits and quota changes while moves run
+  // ==========================================================================
+  // First a commit of the tiered entry while a demotion copies: it completes
+  // only after the move has ended, with the region's descriptors written
+  // back, so no copy traffic follows it and the walk needs no flush. Then
+  // quotas, a reservation and the entry change under traffic.
+  task automatic test_tier_commit_move();
+    int              cls[64];
+    longint unsigned reads_at;
+    longint unsigned writes_at;
+    int              guard = 0;
+    watchdog = 6000000;
+    tier_init(48, 1024, 1'b1, 2, 0);
+    tier_part(1, 24, 0, 400, 0);
+    tier_part(2, 24, 0, 400, 0);
+    tier_region(TierRgn, TierPage, 32, TierDescFrame);
+    classes_for_chunks(3, cls);
+    for (int page = 0; page < 6; page++) begin
+      write_page(TierRgn, page, 1, cls, rng);
+      write_page(TierRgn, 16 + page, 2, cls, rng);
+    end
+    quiesce();
+
+    u_ddr.set_latency(200);
+    u_ddr.set_ready(60, 100, 60);
+    reads_at = tier_frame_ar;
+    tier_sweep(1, 0, 0);
+    while (tier_frame_ar == reads_at) begin
+      clocks(1);
+      guard++;
+      if (guard > 200000) fail("no demotion started");
+    end
+    tier_sweep(1, TierNoSweep, TierNoSweep);
+    region_commit(TierRgn, 1'b1, SvrModeTiered, TierPage, TierPage + 31, 0, TierDescFrame);
+    reads_at  = tier_frame_ar;
+    writes_at = tier_chunk_aw;
+    clocks(4000);
+    if (tier_frame_ar != reads_at || tier_chunk_aw != writes_at)
+      fail($sformatf({"copy traffic after the region commit completed: %0d frame reads, ",
+                      "%0d chunk writes"}, tier_frame_ar - reads_at, tier_chunk_aw - writes_at));
+    u_ddr.set_latency(80);
+    u_ddr.set_ready(100, 100, 100);
+    tier_final_walk(1'b0);
+
+    csr_write(SVR_TIER_PROMOTE, 3);
+    tier_sweep(1, 4, 2);
+    tier_sweep(2, 4, 2);
+    u_ddr.set_ready(60, 100, 60);
+    fork
+      tier_traffic(1, TierRgn, 0, 16, 800, 10, 61);
+      tier_traffic(2, TierRgn, 16, 16, 800, 10, 62);
+      begin
+        clocks(3000);
+        csr_write(svr_part_addr(2, SVR_PART_FRAME_QUOTA), 16);
+        csr_write(svr_part_addr(1, SVR_PART_CHUNK_QUOTA), 300);
+        csr_write(svr_part_addr(2, SVR_PART_FRAME_RSV), 6);
+        region_commit(TierRgn, 1'b1, SvrModeTiered, TierPage, TierPage + 31, 0, TierDescFrame);
+        clocks(3000);
+        csr_write(svr_part_addr(2, SVR_PART_FRAME_QUOTA), 24);
+        region_commit(TierRgn, 1'b1, SvrModeTiered, TierPage, TierPage + 31, 0, TierDescFrame);
+      end
+    join
+    quiesce(800000);
+    u_ddr.set_ready(100, 100, 100);
+    tier_final_walk();
+  endtask
+
+  // ==========================================================================
+  // Writes to every line of a page during its move, three times
+  // ==========================================================================
+  // A first wave makes the first commit fail and a second wave, sent once the
+  // recopy has begun, the second. A third wave, sent once the third copy pass
+  // has begun, must wait for the end of the move, so none of its lines may be
+  // written into the old frame.
+  task automatic test_tier_move_hold();
+    int              cls[64];
+    bit [511:0]      desc;
+    bit [511:0]      line;
+    longint unsigned frame;
+    int              guard;
+    watchdog = 3000000;
+    tier_init(16, 512);
+    tier_part(1, 16, 0, 256, 0);
+    tier_region(TierRgn, TierPage, 8, TierDescFrame);
+    classes_for_chunks(3, cls);
+    write_page(TierRgn, 0, 1, cls, rng);
+    quiesce();
+    flush_descriptors();
+    frame = frame_addr(svr_dpi_desc_get(dram_desc(TierRgn, 0), SvrDfChunk, 0));
+    watch_frame_reads(frame);
+
+    u_ddr.set_ready(50, 100, 100);
+    u_ddr.set_latency(200);
+    tier_sweep(1, 0, 0);
+    for (int wave = 0; wave < 3; wave++) begin
+      guard = 0;
+      while (frame_reads_max(frame) < wave + 1) begin
+        clocks(1);
+        guard++;
+        if (guard > 400000)
+          fail($sformatf("copy pass %0d never began (most reads of a line %0d)", wave + 1,
+                         frame_reads_max(frame)));
+      end
+      if (wave == 2) tier_watch_base = frame;
+      for (int index = 0; index < PageLines; index++) begin
+        line = checked_line(cls[index], rng);
+        if (wave == 2) tier_watch_lines.push_back(line);
+        write_line(1, host_addr(TierRgn, 0, index), line);
+      end
+    end
+    quiesce(600000);
+    u_ddr.set_ready(100, 100, 100);
+    u_ddr.set_latency(80);
+    tier_sweep(1, TierNoSweep, TierNoSweep);
+    long_quiet();
+    if (tier_watch_hits != 0)
+      fail($sformatf("%0d writes sent after two failed commits landed in the old frame",
+                     tier_watch_hits));
+    tier_watch_lines.delete();
+    flush_descriptors();
+    desc = dram_desc(TierRgn, 0);
+    if (svr_dpi_desc_get(desc, SvrDfTier, 0) != 0)
+      fail($sformatf("the move did not commit after the hold: %s", svr_dpi_desc_str(desc)));
+    read_page(TierRgn, 0, 1);
+    tier_final_walk();
+  endtask
+
+  // ==========================================================================
+  // A page clear written during a move whose host write failed (R3-1)
+  // ==========================================================================
+  // The clear waits for the move's abort; the old frame is then held once,
+  // by the cleared page, and the page reads zeros and takes new data.
+  task automatic test_tier_r31_midclear();
+    int              cls[64];
+    longint unsigned frame;
+    longint unsigned mark;
+    int              reads_at;
+    int              guard = 0;
+    int unsigned     err;
+    watchdog = 2500000;
+    tier_init(16, 256);
+    tier_part(1, 16, 0, 128, 0);
+    tier_region(TierRgn, TierPage, 8, TierDescFrame);
+    classes_for_chunks(3, cls);
+    write_page(TierRgn, 0, 1, cls, rng);
+    write_page(TierRgn, 1, 1, cls, rng);
+    quiesce();
+    flush_descriptors();
+    frame = frame_addr(svr_dpi_desc_get(dram_desc(TierRgn, 0), SvrDfChunk, 0));
+    watch_frame_reads(frame);
+
+    u_ddr.set_ready(50, 100, 100);
+    u_ddr.set_latency(200);
+    svr_sb_tier_may_poison(longint'(cycle), longint'(host_addr(TierRgn, 0, 5)), 0);
+    u_ddr.inject_error(1'b1, longint'(frame + 5 * 64), 1);
+    csr_write(SVR_ERR_STATUS, SVR_ERR_STATUS_MASK);
+    tier_sweep(1, 0, 0);
+    while (tier_ar_seen[frame] == 0) begin
+      clocks(1);
+      guard++;
+      if (guard > 200000) fail("the demotion never read line 0");
+    end
+    write_line(1, host_addr(TierRgn, 0, 5), checked_line(cls[5], rng));
+    host_idle();
+
+    reads_at = frame_reads_sum(frame);
+    tier_sweep(1, TierNoSweep, TierNoSweep);
+    page_clear(TierRgn, 0);
+    if (frame_reads_sum(frame) == reads_at)
+      fail("the move of page 0 had ended before its clear was written");
+    reads_at = frame_reads_sum(frame);
+    clocks(4000);
+    if (frame_reads_sum(frame) != reads_at) fail("copy reads of page 0 after its clear completed");
+    csr_read(SVR_ERR_STATUS, err);
+    if ((err & (32'd1 << SVR_ERR_CODE_HOST_WR)) == 0)
+      fail($sformatf("code 2 not in ERR_STATUS 0x%08h after the host write error", err));
+
+    // zeros, no poison, and new data
+    write_line(1, host_addr(TierRgn, 0, 7), checked_line(8, rng));
+    read_line(1, host_addr(TierRgn, 0, 5));
+    read_line(1, host_addr(TierRgn, 0, 7));
+    quiesce(600000);
+    u_ddr.set_ready(100, 100, 100);
+    u_ddr.set_latency(80);
+    long_quiet();
+    flush_descriptors();
+    if (svr_dpi_desc_get(dram_desc(TierRgn, 0), SvrDfPoison, 0) != 0)
+      fail("page 0 still poisoned after its clear");
+    read_page(TierRgn, 0, 1);
+    read_page(TierRgn, 1, 1);
+    tier_final_walk();
+  endtask
+
+  // ==========================================================================
+  // Clears and rewrites of ringed pages with the sweep running (R3-3)
+  // ==========================================================================
+  // Three pages of a partition with a ring of four entries are cleared and
+  // rewritten. With the sweep off, a page that keeps its frame and ring bit
+  // is never appended again, so the ring takes no write after the first
+  // frames are taken. With the sweep on, the pages are cleared and rewritten
+  // in turn while the sweep frees, demotes and re-appends them. No write is
+  // refused, and at the end the sweep still reaches every uncompressed page,
+  // which a ring that overflowed would not.
+  task automatic test_tier_r33_sweep();
+    int              slverr_before;
+    longint unsigned ring_writes;
+    watchdog = 6000000;
+    tier_init(8, 128);
+    tier_part(1, 4, 0, 64, 0);
+    csr_write(svr_part_addr(1, SVR_PART_RING_SIZE), 4);
+    svr_sb_tier_ring_set(1, int'(RingFrame) + 1, 4);
+    tier_region(TierRgn, TierPage, 8, TierDescFrame);
+    slverr_before = tier_b_slverr;
+    for (int page = 0; page < 2; page++)
+      write_line(1, host_addr(TierRgn, page, 9), checked_line(2, rng));
+    quiesce();
+    long_quiet();
+    ring_writes = tier_ring1_aw;
+    for (int round = 0; round < 20; round++) begin
+      longint unsigned page = 64'(round % 2);
+      page_clear(TierRgn, page);
+      write_line(1, host_addr(TierRgn, page, (5 * round) % 64), checked_line(2, rng));
+      read_line(1, host_addr(TierRgn, page, (5 * round) % 64));
+      host_idle();
+    end
+    long_quiet();
+    if (tier_ring1_aw != ring_writes)
+      fail($sformatf("%0d ring writes for pages that kept their frames and ring bits",
+                     tier_ring1_aw - ring_writes));
+    expect_frames(1, 2, "after clears and rewrites with the sweep off");
+
+    tier_sweep(1, 1, 1);
+    for (int round = 0; round < 45; round++) begin
+      longint unsigned page = 64'(round % 3);
+      page_clear(TierRgn, page);
+      for (int count = 0; count < 3; count++)
+        write_line(1, host_addr(TierRgn, page, (7 * round + 11 * count) % 64), checked_line(2, rng));
+      read_line(1, host_addr(TierRgn, page, (7 * round) % 64));
+      read_line(1, host_addr(TierRgn, (page + 1) % 3, (5 * round) % 64));
+      host_idle();
+      if (round % 5 == 4) clocks(int'(next(rng) % 3000));
+    end
+    quiesce(600000);
+    if (tier_b_slverr != slverr_before)
+      fail($sformatf("%0d writes refused while the sweep could free frames",
+                     tier_b_slverr - slverr_before));
+    sweep_down(1, 0);
+    for (int page = 0; page < 3; page++) read_page(TierRgn, page, 1);
+    tier_final_walk();
+  endtask
+
+  // ==========================================================================
+  // Repack at the chunk quota, promotion at the frame quota (R3-4)
+  // ==========================================================================
+  task automatic test_tier_r34();
+    int          cls7[64];
+    int          cls2[64];
+    bit [511:0]  layout_old;
+    bit [511:0]  layout_new;
+    bit          same;
+    int unsigned chunks;
+    int unsigned value;
+    int          slverr_before;
+    watchdog = 5000000;
+    tier_init(16, 256);
+    tier_part(1, 8, 0, 64, 0);
+    tier_region(TierRgn, TierPage, 8, TierDescFrame);
+    classes_for_chunks(7, cls7);
+    make_compressed(TierRgn, 1, 1, 1, cls7, rng);
+    build_slotted(TierRgn, 0, 1, 1, rng);
+    write_line(1, host_addr(TierRgn, 0, 20), checked_line(8, rng));
+    write_line(1, host_addr(TierRgn, 0, 21), checked_line(8, rng));
+    quiesce();
+    cnt_chunks(1, chunks);
+    flush_descriptors();
+    layout_old = dram_desc(TierRgn, 0);
+
+    // growth stops at quota - 14 chunks; the repack of page 0 uses the headroom
+    csr_write(svr_part_addr(1, SVR_PART_CHUNK_QUOTA), chunks + 14);
+    tier_cq[1] = chunks + 14;
+    slverr_before = tier_b_slverr;
+    write_line(1, host_addr(TierRgn, 0, 30), checked_line(8, rng));
+    read_line(1, host_addr(TierRgn, 0, 30));
+    quiesce(600000);
+    if (tier_b_slverr != slverr_before) fail("a repack within the chunk headroom was refused");
+    long_quiet();
+    flush_descriptors();
+    layout_new = dram_desc(TierRgn, 0);
+    same  = svr_dpi_desc_get(layout_new, SvrDfTier, 0) == 0;
+    for (int chunk = 0; chunk < 8; chunk++) begin
+      if (svr_dpi_desc_get(layout_new, SvrDfChunk, chunk)
+          != svr_dpi_desc_get(layout_old, SvrDfChunk, chunk))
+        same = 1'b0;
+    end
+    if (same) fail("page 0 was not repacked");
+    if (svr_dpi_desc_get(layout_new, SvrDfTier, 0) != 0)
+      fail($sformatf("page 0 left the compressed tier: %s", svr_dpi_desc_str(layout_new)));
+
+    // a demotion grows the chunks, so page 2 keeps its frame
+    for (int line = 0; line < PageLines; line++) cls2[line] = 2;
+    write_page(TierRgn, 2, 1, cls2, rng);
+    quiesce();
+    cnt_chunks(1, chunks);
+    tier_sweep(1, 0, 0);
+    clocks(20000);
+    tier_sweep(1, TierNoSweep, TierNoSweep);
+    long_quiet();
+    expect_frames(1, 1, "a demotion with only the headroom left");
+    cnt_chunks(1, value);
+    if (value != chunks) fail($sformatf("chunks went from %0d to %0d with growth stopped", chunks,
+                                        value));
+
+    // The seven-chunk page's repack becomes a promotion with every frame of
+    // the quota in use (three compressible pages, quota lowered to 3), so
+    // no frame is left even to the headroom. Its write parks until the
+    // forced sweep demotes pages and frees frames, then completes.
+    csr_write(svr_part_addr(1, SVR_PART_CHUNK_QUOTA), 64);
+    tier_cq[1] = 64;
+    write_page(TierRgn, 3, 1, cls2, rng);
+    write_page(TierRgn, 4, 1, cls2, rng);
+    write_line(1, host_addr(TierRgn, 1, 0), checked_line(8, rng));
+    write_line(1, host_addr(TierRgn, 1, 1), checked_line(8, rng));
+    quiesce();
+    expect_frames(1, 3, "three uncompressed pages");
+    csr_write(svr_part_addr(1, SVR_PART_FRAME_QUOTA), 3);
+    tier_fq[1] = 3;
+    write_line(1, host_addr(TierRgn, 1, 2), checked_line(8, rng));
+    read_line(1, host_addr(TierRgn, 1, 2));
+    quiesce(800000);
+    if (tier_b_slverr != slverr_before)
+      fail("the write parked on a promotion at the frame quota was refused");
+    long_quiet();
+    flush_descriptors();
+    layout_new = dram_desc(TierRgn, 1);
+    if (svr_dpi_desc_get(layout_new, SvrDfTier, 0) != 1)
+      fail($sformatf("page 1 not promoted: %s", svr_dpi_desc_str(layout_new)));
+    value = 0;
+    for (int page = 2; page < 5; page++) value += svr_dpi_desc_get(dram_desc(TierRgn, page),
+                                                                   SvrDfTier, 0);
+    if (value == 3) fail("no page demoted by the forced sweep, yet the parked write completed");
+    for (int page = 0; page < 5; page++) read_page(TierRgn, page, 1);
+    tier_final_walk();
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   // One process per test, see tb_tests.svh
@@ -1309,3 +2085,12 @@
   `SVR_TB_TEST("tb_tier_r31", tier_r31(1'b0))
   `SVR_TB_TEST("tb_tier_r31_clear", tier_r31(1'b1))
   `SVR_TB_TEST("tb_tier_r33", test_tier_r33())
+  `SVR_TB_TEST("tb_tier_grow_inflight", test_tier_grow_inflight())
+  `SVR_TB_TEST("tb_tier_promote_pending", test_tier_promote_pending())
+  `SVR_TB_TEST("tb_tier_quota_drop_repack", test_tier_quota_drop_repack())
+  `SVR_TB_TEST("tb_tier_dest_slverr", test_tier_dest_slverr())
+  `SVR_TB_TEST("tb_tier_commit_move", test_tier_commit_move())
+  `SVR_TB_TEST("tb_tier_move_hold", test_tier_move_hold())
+  `SVR_TB_TEST("tb_tier_r31_midclear", test_tier_r31_midclear())
+  `SVR_TB_TEST("tb_tier_r33_sweep", test_tier_r33_sweep())
+  `SVR_TB_TEST("tb_tier_r34", test_tier_r34())
