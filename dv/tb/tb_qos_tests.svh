@@ -307,6 +307,7 @@
   localparam int QosLatPerKind  = 48;
   localparam int QosLatCmpFirst = 8;
   localparam int QosLatPages    = 8;
+  localparam int QosLatLoadPages = 64;
 
   int qos_pattern[8] = '{8, 5, 3, 8, 2, 5, 8, 1};
 
@@ -347,16 +348,18 @@
 
   bit qos_load_on = 1'b0;
 
-  // Moderate load from partition 2: random lines of uncompressed pages 4 to
-  // 7. Its IDs are 128 and above and the measured reads use the others, so
-  // that a measured read never waits for a load read of its ID.
+  // Moderate load from partition 2: random lines of a bypass region that
+  // spans every bank in rows of its own, so that its reads close the open
+  // rows of both tiers alike. Its IDs are 128 and above and the measured
+  // reads use the others, so that a measured read never waits for a load
+  // read of its ID.
   task automatic qos_lat_load();
     longint unsigned state = seed_of(77);
     while (qos_load_on) begin
       if (next(state) % 100 < 30 && u_host.outstanding_reads(2) < 24) begin
-        longint unsigned page = 4 + next(state) % 4;
+        longint unsigned page = next(state) % QosLatLoadPages;
         u_host.read(128 + int'(next(state) % 128),
-                    host_addr(TierRgn, page, int'(next(state) % 64)), 0, 6, 1, 2);
+                    host_addr(0, page, int'(next(state) % 64)), 0, 6, 1, 2);
       end
       @(negedge clk);
     end
@@ -400,6 +403,7 @@
     tier_init(64, 1024);
     tier_part(1, 32, 0, 512, 0);
     tier_region(TierRgn, TierPage, 32, TierDescFrame);
+    region_setup(0, SvrModeBypass, BypassPage, QosLatLoadPages, BypassFrame, 0);
 
     // compressed pages: written, demoted, laid out by the model
     for (int page = QosLatCmpFirst; page < QosLatCmpFirst + QosLatPages; page++) begin
