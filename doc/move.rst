@@ -269,6 +269,12 @@ and issues a MoveRepack command to its engine when the engine is idle. The
 slot is freed at issue. The descriptor line of the command is
 ``desc_base`` × 64 + page index of the request's region.
 
+A pending page whose region is held for a region commit
+(``csr_rpk_region_hold_i``) takes no part in the round robin and keeps its
+slot until the hold ends, so the commit does not wait for a repack that had
+not begun. A repack that is running when the hold begins ends as usual, and
+``rpk_csr_busy_o`` keeps the commit waiting until it has.
+
 2.2 Hold and Capacity
 ---------------------
 
@@ -296,6 +302,7 @@ engine's under another prefix (``rpk_mdc_*``, ``rpk_alloc_*``,
 Port                      Dir   Type                                 Meaning
 ========================  ====  ===================================  =======================================
 ``csr_rpk_region_i``      in    ``svr_region_t [NumRegion-1:0]``     region table
+``csr_rpk_region_hold_i`` in    ``logic [NumRegion-1:0]``            region under a commit, no new repack
 ``csr_rpk_part_i``        in    ``svr_part_pool_t [NumPart-1:0]``    not used
 ``mdc_rpk_req_valid_i``   in    ``logic``                            valid only
 ``mdc_rpk_req_i``         in    ``svr_pgref_t``                      page and owner
@@ -344,6 +351,8 @@ Test                     Checks
                          robin skips a partition without tokens
 ``move_rpk_slots``       duplicate and taken-slot drops, round-robin order,
                          capacity flag set and cleared, hold on retry
+``move_rpk_hold``        page of a held region kept pending and issued after
+                         the hold, a repack running at the hold committed
 ``move_random``          both engines, random pages, writes and latencies
 ``move_rate``            cycle bounds of 1.9, three writes in flight
 ``move_lock_refused``    lock refused, poison during a move, commit retried

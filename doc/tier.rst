@@ -36,6 +36,7 @@ Every valid and ready output is low in reset.
 Port                            Dir  Type                                 Use
 ==============================  ===  ===================================  ===========================================
 ``csr_tier_region_i``           in   ``svr_region_t [NumRegion]``         descriptor base, tiered check
+``csr_tier_region_hold_i``      in   ``logic [NumRegion]``                region under a commit, see section 8
 ``csr_tier_pool_i``             in   ``svr_pool_cfg_t``                   not used (moves size from descriptors)
 ``csr_tier_part_i``             in   ``svr_part_pool_t [NumPart]``        ring base and size, watermarks
 ``alloc_used_frames_i``         in   ``logic [NumPart][FrameCntW]``       frames charged to each partition
@@ -190,6 +191,7 @@ miss, so exactly one look-up is in flight. Its steps are pop, region check
 and descriptor line (``desc_base`` · 64 + page), LopAge on ``tier_mdc``
 (``force_age`` while p is forced), answer and action. An invalid entry, or an
 entry of a region that is no longer enabled and tiered, is dropped without a
+look-up. An entry of a held region (section 8) is appended again without a
 look-up. The actions on the answer are given in the following table.
 
 =============  ==============================================================
@@ -203,7 +205,8 @@ other          appended again
 =============  ==============================================================
 
 The sweep holds one demotion at a time and keeps popping while the engine
-moves it. Its engine results are MvCommitted (dropped, counts as freed for
+moves it. A demotion whose region is held before the engine has taken it is
+appended again. Its engine results are MvCommitted (dropped, counts as freed for
 the lap) and MvSkipped, MvNoSpace, MvAborted or MvBusy (appended again).
 A page that is appended again sits behind every entry of the current lap, so
 a demotion that did not commit is retried in the next lap.
@@ -234,13 +237,18 @@ it. Retries of a parked write raise the force again, and a restart on each
 of them would never let a long lap end. A write that parks while a forced
 lap is running is therefore judged by that lap.
 
+A lap that passed over an entry of a held region, or gave up a demotion for
+a hold, and freed no frame does not set ``tier_mdc_lapfail_o``. The force
+stays on and the next lap begins, so a write is not refused because its
+partition's pages were held for a short region commit.
+
 6 Promotion Queue and Engine Commands
 =====================================
 
 The promotion queue holds PromoDepth (4) pages. A page equal to a queued
 one, to the command waiting for the engine or to the move the engine is
 running is dropped, and so is any page when the queue is full. A queue head
-whose region is no longer enabled and tiered is dropped.
+whose region is no longer enabled and tiered, or is held, is dropped.
 
 One command register feeds the engine. A demotion is offered when its
 partition has background tokens, and so is the queue head. When both are
@@ -265,9 +273,32 @@ and those with source SrcTier to the engine. An engine error report goes to
 ``tier_csr_busy_o[n]`` is high while the sweep holds an entry of region n
 (in the one cycle in which a popped entry is read, every region counts as
 busy), while a command of region n waits for the engine, and while the
-engine reports region n.
+engine reports region n. A held region counts less, as section 8 gives.
 
-8 Verification
+8 Region Hold
+=============
+
+A region commit raises ``csr_tier_region_hold_i[n]`` and waits until
+``tier_csr_busy_o[n]`` is low. While region n is held, nothing new starts on
+it, in the following ways.
+
+* The sweep appends entries of region n again without a look-up, in ring
+  order, so none is lost.
+* A demotion that the sweep has not yet handed over goes back to the ring,
+  and a command of region n that the engine has not taken is withdrawn from
+  the command register. A withdrawn demotion is appended again and a
+  withdrawn promotion is dropped.
+* Promotions of region n are dropped at the queue head.
+* A move that the engine has taken ends as usual.
+
+Under the hold, region n counts as busy only for a LopAge in flight, a
+demotion in the command register and a move in the engine. An entry between
+pop and look-up, or on its way back to the ring, touches no descriptor and
+does not count, and neither does the cycle in which an entry is read. The
+busy output therefore falls once the work begun before the hold has ended,
+even while the sweep keeps popping the held entries.
+
+9 Verification
 ==============
 
 The unit testbench (``dv/tier``) contains a descriptor model that answers
@@ -300,16 +331,21 @@ Test                            Checks
                                 output masked in the cycle a growth frame becomes free
 ``tier_promo_dup``              order, duplicates queued and in flight, full queue, no space, hold
 ``tier_ring_err``               fill and spill errors logged with their line, lost entries skipped
-``tier_random``                 16 partitions, all of the above at random, fixed seed
+``tier_region_hold``            entries of a held region kept in the ring and passed in order, no
+                                look-up, move or busy on it, promotions dropped, a forced lap
+                                over held entries ends with no lapfail, all resumes after the
+                                hold
+``tier_random``                 16 partitions, all of the above at random with short region
+                                holds, fixed seed
 ``tier_random_asap7``           ``tier_random`` with the RAM wrappers tiled from the macro models
-``tier_engine_*``               seven of the tests with the copy engine of ``rtl/move``
+``tier_engine_*``               eight of the tests with the copy engine of ``rtl/move``
 ==============================  ==============================================================
 
 Every test passes. The ``tier_engine_*`` targets are defined while
 ``rtl/svr_move.f`` exists.
 
-9 Limits
-========
+10 Limits
+=========
 
 * One LopAge is in flight, so the sweep handles one entry per look-up round
   trip. The answer carries no tag that would allow more.
@@ -318,3 +354,6 @@ Every test passes. The ``tier_engine_*`` targets are defined while
 * A ring's base and size may be changed only while the ring is empty.
 * The promotion queue head blocks the queue while its partition has no
   background tokens.
+* While a region is held, a sweep whose ring holds only that region's
+  entries keeps popping and appending them, with the ring traffic that this
+  takes, until the hold ends.

@@ -111,7 +111,7 @@ module svr_imc
   // ==========================================================================
   // configuration
   svr_region_t    [NumRegion-1:0] csr_region;
-  logic           [NumRegion-1:0] csr_hif_region_hold;
+  logic           [NumRegion-1:0] csr_region_hold;
   logic           [NumRegion-1:0] hif_csr_region_busy;
   logic           [NumRegion-1:0] tier_csr_busy;
   logic           [NumRegion-1:0] rpk_csr_busy;
@@ -315,7 +315,7 @@ module svr_imc
     .s_rresp_o                (s_rresp_o),
     .s_rlast_o                (s_rlast_o),
     .csr_hif_region_i         (csr_region),
-    .csr_hif_region_hold_i    (csr_hif_region_hold),
+    .csr_hif_region_hold_i    (csr_region_hold),
     .hif_csr_region_busy_o    (hif_csr_region_busy),
     .csr_hif_part_i           (csr_part),
     .qos_hif_allow_i          (qos_hif_allow),
@@ -529,6 +529,7 @@ module svr_imc
     .clk_i                    (clk_i),
     .rst_ni                   (rst_n),
     .csr_tier_region_i        (csr_region),
+    .csr_tier_region_hold_i   (csr_region_hold),
     .csr_tier_pool_i          (csr_pool),
     .csr_tier_part_i          (csr_part_pool),
     .alloc_used_frames_i      (alloc_used_frames),
@@ -584,6 +585,7 @@ module svr_imc
     .clk_i                  (clk_i),
     .rst_ni                 (rst_n),
     .csr_rpk_region_i       (csr_region),
+    .csr_rpk_region_hold_i  (csr_region_hold),
     .csr_rpk_part_i         (csr_part_pool),
     .mdc_rpk_req_valid_i    (mdc_rpk_req_valid),
     .mdc_rpk_req_i          (mdc_rpk_req),
@@ -709,7 +711,7 @@ module svr_imc
     .apb_pslverr_o           (apb_pslverr_o),
     .irq_o                   (irq_o),
     .csr_region_o            (csr_region),
-    .csr_hif_region_hold_o   (csr_hif_region_hold),
+    .csr_hif_region_hold_o   (csr_region_hold),
     .hif_csr_region_busy_i   (hif_csr_region_busy),
     .tier_csr_busy_i         (tier_csr_busy),
     .rpk_csr_busy_i          (rpk_csr_busy),

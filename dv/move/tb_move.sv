@@ -132,6 +132,7 @@ module tb_move;
   logic             rpk_req_valid;
   svr_pgref_t       rpk_req;
   logic [NumPart-1:0] capfail;
+  logic [NumRegion-1:0] region_hold = '0;
 
   svr_copy #(
       .Eng(EngTier)
@@ -182,6 +183,7 @@ module tb_move;
       .clk_i                 (clk),
       .rst_ni                (rst_n),
       .csr_rpk_region_i      (regions),
+      .csr_rpk_region_hold_i (region_hold),
       .csr_rpk_part_i        (part_pool),
       .mdc_rpk_req_valid_i   (rpk_req_valid),
       .mdc_rpk_req_i         (rpk_req),

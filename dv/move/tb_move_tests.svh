@@ -404,6 +404,32 @@ task automatic t_rpk_slots();
   frame_quota[7] = 1000;
 endtask
 
+// A page of a region under a commit stays pending, and a repack that runs
+// when the hold begins ends as usual
+task automatic t_rpk_hold();
+  svr_mvdone_t d;
+  cmp_page_random(1500, 3, 2);
+  cmp_page_random(1501, 4, 2);
+  region_hold[Region] = 1'b1;
+  rpk_request(1500);
+  tick(600);
+  if (rpk_issued.size() != 0) fail("repack of a held region issued");
+  if (!u_rpk.pend_q[3]) fail("repack request of a held region not kept pending");
+  region_hold[Region] = 1'b0;
+  wait_rpk_done(d);
+  expect_status(d, MvCommitted);
+  if (rpk_issued.size() != 1 || rpk_issued[0] != 1500) fail("held repack not issued after the hold");
+
+  rpk_request(1501);
+  while (rpk_issued.size() != 2) tick();
+  tick(rnd(1, 40));
+  region_hold[Region] = 1'b1;
+  wait_rpk_done(d);
+  expect_status(d, MvCommitted);
+  if (d.pg.page != 1501) fail("repack running at the hold did not end");
+  region_hold[Region] = 1'b0;
+endtask
+
 // Two engines, random pages, host writes and latencies
 task automatic t_random();
   int pages[$];
@@ -573,6 +599,7 @@ end
 `SVR_MOVE_TEST("move_skip",           t_skip())
 `SVR_MOVE_TEST("move_bucket",         t_bucket())
 `SVR_MOVE_TEST("move_rpk_slots",      t_rpk_slots())
+`SVR_MOVE_TEST("move_rpk_hold",       t_rpk_hold())
 `SVR_MOVE_TEST("move_random",         t_random())
 `SVR_MOVE_TEST("move_rate",           t_rate())
 `SVR_MOVE_TEST("move_lock_refused",   t_lock_refused())

@@ -16,6 +16,7 @@ module tb_tier;
   always #5 clk = ~clk;
 
   svr_region_t    [NumRegion-1:0]                csr_region;
+  logic           [NumRegion-1:0]                region_hold = '0;
   svr_pool_cfg_t                                 csr_pool;
   svr_part_pool_t [  NumPart-1:0]                csr_part;
   logic           [  NumPart-1:0][FrameCntW-1:0] used_frames;
@@ -67,6 +68,7 @@ module tb_tier;
       .clk_i                   (clk),
       .rst_ni                  (rst_n),
       .csr_tier_region_i       (csr_region),
+      .csr_tier_region_hold_i  (region_hold),
       .csr_tier_pool_i         (csr_pool),
       .csr_tier_part_i         (csr_part),
       .alloc_used_frames_i     (used_frames),
@@ -324,21 +326,25 @@ module tb_tier;
     end
   endfunction
 
-  function automatic void ref_pop(input svr_eop_t op);
+  function automatic void ref_take(input svr_pgref_t pg);
     ref_ent_t e;
-    int p = int'(op.part);
+    int p = int'(pg.part);
     while (ring_ref[p].size() != 0 && ring_ref[p][0].lost) void'(ring_ref[p].pop_front());
     if (ring_ref[p].size() == 0) begin
-      $display("TEST FAILED: %s: look-up of ring %0d page %0d with the reference ring empty",
-               shown_name, p, op.page);
+      $display("TEST FAILED: %s: pop of ring %0d page %0d with the reference ring empty",
+               shown_name, p, pg.page);
       $finish;
     end
     e = ring_ref[p].pop_front();
-    if (e.pg.region != op.region || e.pg.page != op.page) begin
+    if (e.pg.region != pg.region || e.pg.page != pg.page) begin
       $display("TEST FAILED: %s: ring %0d popped region %0d page %0d, expected region %0d page %0d",
-               shown_name, p, op.region, op.page, e.pg.region, e.pg.page);
+               shown_name, p, pg.region, pg.page, e.pg.region, e.pg.page);
       $finish;
     end
+  endfunction
+
+  function automatic void ref_pop(input svr_eop_t op);
+    ref_take('{part: op.part, region: op.region, page: op.page});
     if (op.desc_line != {desc_base(op.region), 6'd0} + MemLineW'(op.page)) begin
       $display("TEST FAILED: %s: look-up descriptor line wrong", shown_name);
       $finish;
@@ -748,6 +754,31 @@ module tb_tier;
     end
   end
 
+  // ==========================================================================
+  // Region hold
+  // ==========================================================================
+  // An entry of a held region is popped and goes back to the ring with no
+  // look-up, so the reference takes it at the pop and the sweep's append
+  // brings it back. No command of a held region may reach the engine, and a
+  // held region is never busy without a look-up or a move in flight.
+  int unsigned held_passes = 0;
+  int unsigned held_cancels = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_sweep.state_q == SweepLook && dut.u_sweep.ent_q.valid &&
+          region_hold[dut.u_sweep.ent_q.region]) begin
+        ref_take('{part: dut.u_sweep.part_q, region: dut.u_sweep.ent_q.region,
+                   page: dut.u_sweep.ent_q.page});
+        held_passes++;
+      end
+      if (dut.cmd_valid_q && region_hold[dut.cmd_q.pg.region]) held_cancels++;
+      if (dut.u_copy.cmd_valid_i && dut.u_copy.cmd_ready_o &&
+          region_hold[dut.u_copy.cmd_i.pg.region])
+        fail($sformatf("move of held region %0d started", dut.u_copy.cmd_i.pg.region));
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (append_valid) ref_append(append);
@@ -757,7 +788,7 @@ module tb_tier;
           sweep_drops++;
         else ref_append(dut.u_ring.sweep_append_i);
       end
-      if (dut.cmd_valid_q && dut.cmd_ready) cmds_seen.push_back(dut.cmd_q);
+      if (dut.cmd_go) cmds_seen.push_back(dut.cmd_q);
       if (dut.done_valid) dones_seen.push_back(dut.done);
     end
   end
@@ -817,6 +848,7 @@ module tb_tier;
   // Pop every ring to the end and compare with the reference
   task automatic drain();
     int n;
+    region_hold = '0;
     age_mode = AgeStale;
     for (int p = 0; p < NumPart; p++) begin
       forced_seen[p] = 1'b1;

@@ -598,12 +598,104 @@ task automatic t_ring_err();
 endtask
 
 // ==========================================================================
+// Region hold: entries kept, no look-up and no move on the held region
+// ==========================================================================
+function automatic int count_region_ages(input int r, input int p);
+  int n = 0;
+  foreach (ops_seen[i]) if (ops_seen[i].op == LopAge && ops_seen[i].region == r &&
+                            ops_seen[i].part == p) n++;
+  return n;
+endfunction
+
+function automatic int count_region_cmds(input int r);
+  int n = 0;
+  foreach (cmds_seen[i]) if (cmds_seen[i].pg.region == r) n++;
+  return n;
+endfunction
+
+task automatic t_region_hold();
+  int n;
+  int pages_held = 0;
+  int promotions = 0;
+  int a0;
+  // partition 11: pages of held region 1 between pages of region 2, all cold
+  // and compressible, and packed pages of region 1 raised for promotion
+  region_hold[1] = 1'b1;
+  step(2);
+  for (int i = 0; i < 12; i++) add_page(11, (i % 2 == 0) ? 1 : 2, 800 + i, 0, 1);
+  for (int i = 0; i < 3; i++) add_packed(11, 1, 820 + i);
+  frames_left[11] = 3;
+  wait_apps();
+  set_marks(11, 0, 0);
+  for (int i = 0; i < 3; i++) pulse_promote(11, 1, 820 + i);
+  n = 0;
+  while (used[11] != 6 || count_dones(11) != 6 || held_passes < 60) begin
+    step();
+    if (busy[1]) fail("held region busy with no look-up or move on it");
+    if (++n > 100000) fail("region 2 not demoted beside the held region");
+  end
+  if (count_region_ages(1, 11) != 0) fail("look-up of a held region");
+  if (count_region_cmds(1) != 0) fail("move of a held region");
+  if (dut.u_promo.valid_q != '0) fail("promotion of a held region still queued");
+
+  // the sweep stops at the watermark with the held entries all in the ring
+  set_marks(11, 100, 100);
+  step(20);
+  wait_quiet(20000);
+  if (dut.u_ring.count_o[11] != 6 || ref_live(11) != 6)
+    fail($sformatf("held ring holds %0d entries, reference %0d", dut.u_ring.count_o[11],
+                   ref_live(11)));
+  foreach (ring_ref[11][i]) if (!ring_ref[11][i].lost && ring_ref[11][i].pg.region == 1)
+    pages_held++;
+  if (pages_held != 6) fail($sformatf("%0d entries of the held region in the ring", pages_held));
+
+  // partition 13: a forced lap over held entries ends with no lapfail and the
+  // force stays on until the hold ends
+  for (int i = 0; i < 6; i++) add_page(13, 1, 840 + i, 5, 2);
+  wait_apps();
+  step(20);
+  a0 = held_passes;
+  pulse_force(13);
+  n = 0;
+  while (held_passes - a0 < 30) begin
+    step();
+    if (lapfail[13]) fail("lapfail after a lap over a held region");
+    if (++n > 60000) fail("forced lap over a held region did not run");
+  end
+  if (forced_ages[13] != 0) fail("forced look-up of a held region");
+
+  // release: the held pages are looked up and demoted, the promotion runs
+  region_hold[1] = 1'b0;
+  set_marks(11, 0, 0);
+  pulse_promote(11, 1, 820);
+  n = 0;
+  while (!lapfail[13]) begin
+    step();
+    if (++n > 60000) fail("lap of partition 13 never failed after the hold");
+  end
+  if (forced_ages[13] < 6)
+    fail($sformatf("lapfail of partition 13 after %0d forced look-ups", forced_ages[13]));
+  n = 0;
+  while (used[11] != 0 || !tier_idle()) begin
+    step();
+    if (++n > 100000) fail("held pages not demoted after the hold");
+  end
+  for (int i = 0; i < 12; i += 2)
+    if (count_ages(1, 800 + i) == 0) fail($sformatf("page %0d not looked up after the hold", 800 + i));
+  foreach (cmds_seen[i]) if (cmds_seen[i].kind == MovePromote) promotions++;
+  if (promotions != 1 || count_cmds(11, 820) == 0) fail("promotion after the hold missing");
+  $display("region hold: %0d entries passed, %0d commands withdrawn", held_passes, held_cancels);
+  drain();
+endtask
+
+// ==========================================================================
 // Everything at once
 // ==========================================================================
 task automatic t_random();
   int next_page = 3000;
   int sizes[NumPart];
   int packed_pages[$];
+  int hold_left = 0;
   lane_ready_pct = 50;
   for (int p = 0; p < NumPart; p++) begin
     sizes[p] = rnd(20, 200);
@@ -634,7 +726,12 @@ task automatic t_random();
     end else if (what < 43) begin
       mdc_ready_pct  = rnd(20, 100);
       lane_ready_pct = rnd(20, 100);
+    end else if (what < 44 && hold_left == 0 && rnd(0, 3) == 0) begin
+      // a region commit holds one region for a while
+      region_hold[rnd(0, 3)] = 1'b1;
+      hold_left = rnd(20, 600);
     end
+    if (hold_left != 0 && --hold_left == 0) region_hold = '0;
     step();
   end
   bg_ok = '1;
@@ -655,7 +752,10 @@ task automatic t_random();
              forced, lapfails, ring_fills, ring_spills);
     $display("random: moves committed %0d busy %0d skipped %0d nospace %0d aborted %0d",
              st[MvCommitted], st[MvBusy], st[MvSkipped], st[MvNoSpace], st[MvAborted]);
-    if (lapfails == 0 || forced == 0 || st[MvCommitted] == 0 || st[MvSkipped] == 0)
+    $display("random: %0d held entries passed, %0d commands withdrawn for a hold", held_passes,
+             held_cancels);
+    if (lapfails == 0 || forced == 0 || st[MvCommitted] == 0 || st[MvSkipped] == 0 ||
+        held_passes == 0)
       fail("random run missed a case");
   end
 endtask
@@ -692,4 +792,5 @@ end
 `SVR_TIER_TEST("tier_promo_dup",       t_promo_dup())
 `SVR_TIER_TEST("tier_ring_err",        t_ring_err())
 `SVR_TIER_TEST("tier_lap_count",       t_lap_count())
+`SVR_TIER_TEST("tier_region_hold",     t_region_hold())
 `SVR_TIER_TEST("tier_random",          t_random())

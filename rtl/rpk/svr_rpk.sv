@@ -9,6 +9,7 @@ module svr_rpk
     input logic rst_ni,
 
     input svr_region_t    [NumRegion-1:0] csr_rpk_region_i,
+    input logic           [NumRegion-1:0] csr_rpk_region_hold_i,
     /* verilator lint_off UNUSEDSIGNAL */  // quotas act in svr_alloc, the repack needs none
     input svr_part_pool_t [  NumPart-1:0] csr_rpk_part_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -78,6 +79,7 @@ module svr_rpk
   svr_mvdone_t               done;
   logic                      issue;
   logic        [NumPart-1:0] eligible;
+  logic        [NumPart-1:0] pend_held;
   /* verilator lint_off UNUSEDSIGNAL */  // the index form of the grant is used
   logic        [NumPart-1:0] grant;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -93,7 +95,12 @@ module svr_rpk
   // ==========================================================================
   // Round-robin service of partitions with background tokens
   // ==========================================================================
-  assign eligible = pend_q & qos_rpk_bg_ok_i;
+  // A page of a held region stays pending until its region commit ends
+  for (genvar part = 0; part < NumPart; part++) begin : g_held
+    assign pend_held[part] = csr_rpk_region_hold_i[pend_pg_q[part].region];
+  end
+
+  assign eligible = pend_q & ~pend_held & qos_rpk_bg_ok_i;
 
   svr_rr_arb #(
       .N(NumPart)

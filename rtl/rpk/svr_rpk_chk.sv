@@ -6,18 +6,19 @@
 module svr_rpk_chk
   import svr_pkg::*;
 (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input logic                     mdc_rpk_req_valid_i,
-    input svr_pgref_t               mdc_rpk_req_i,
-    input logic       [NumPart-1:0] qos_rpk_bg_ok_i,
-    input logic       [NumPart-1:0] pend_q,
-    input svr_pgref_t [NumPart-1:0] pend_pg_q,
-    input logic                     req_take,
-    input logic                     issue,
-    input logic       [  PartW-1:0] grant_idx,
-    input logic                     active_q,
-    input logic                     done_valid
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       mdc_rpk_req_valid_i,
+    input svr_pgref_t                 mdc_rpk_req_i,
+    input logic       [  NumPart-1:0] qos_rpk_bg_ok_i,
+    input logic       [  NumPart-1:0] pend_q,
+    input logic       [NumRegion-1:0] csr_rpk_region_hold_i,
+    input svr_pgref_t [  NumPart-1:0] pend_pg_q,
+    input logic                       req_take,
+    input logic                       issue,
+    input logic       [    PartW-1:0] grant_idx,
+    input logic                       active_q,
+    input logic                       done_valid
 );
 
   // ==========================================================================
@@ -56,6 +57,12 @@ module svr_rpk_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue |-> pend_q[grant_idx] && qos_rpk_bg_ok_i[grant_idx] && !active_q)
   else $fatal(1, "%m: a_issue_tokens");
+
+  // No repack starts on a page of a region under a commit
+  a_issue_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue |-> !csr_rpk_region_hold_i[pend_pg_q[grant_idx].region])
+  else $fatal(1, "%m: a_issue_not_held");
 
   a_one_move :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid |-> active_q)

@@ -9,6 +9,7 @@ module svr_tier
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
     input  svr_region_t    [NumRegion-1:0]                csr_tier_region_i,
+    input  logic           [NumRegion-1:0]                csr_tier_region_hold_i,
     /* verilator lint_off UNUSEDSIGNAL */  // contract port, moves are sized from descriptors
     input  svr_pool_cfg_t                                 csr_tier_pool_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -123,11 +124,13 @@ module svr_tier
   logic done_valid;
   svr_mvdone_t done;
   logic [NumRegion-1:0] sweep_busy;
+  logic dem_cancel;
 
   svr_tier_sweep u_sweep (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .csr_region_i           (csr_tier_region_i),
+      .region_hold_i          (csr_tier_region_hold_i),
       .csr_part_i             (csr_tier_part_i),
       .alloc_used_frames_i    (alloc_used_frames_i),
       .alloc_tier_freed_i     (alloc_tier_freed_i),
@@ -155,6 +158,7 @@ module svr_tier
       .demote_line_o          (demote_line),
       .done_valid_i           (done_valid),
       .done_i                 (done),
+      .dem_cancel_i           (dem_cancel),
       .busy_region_o          (sweep_busy)
   );
 
@@ -190,6 +194,7 @@ module svr_tier
   svr_region_t promo_region;
   /* verilator lint_on UNUSEDSIGNAL */
   logic promo_tiered;
+  logic promo_held;
   logic promo_drop;
   logic dem_ok;
   logic pro_ok;
@@ -197,20 +202,34 @@ module svr_tier
   logic cmd_load;
   logic prefer_pro_q;
   logic cmd_ready;
+  logic cmd_held;
+  logic cmd_issue;
+  logic cmd_go;
+  logic cmd_cancel;
   svr_pgref_t next_pg;
   logic hold_valid_q;
   svr_pgref_t hold_pg_q;
 
   assign promo_region = csr_tier_region_i[promo.region];
   assign promo_tiered = promo_region.en && promo_region.mode == ModeTiered;
-  assign promo_drop   = promo_valid && !promo_tiered;
+  assign promo_held   = csr_tier_region_hold_i[promo.region];
+  assign promo_drop   = promo_valid && (!promo_tiered || promo_held);
   assign dem_ok       = demote_valid && qos_tier_bg_ok_i[demote.part];
-  assign pro_ok       = promo_valid && promo_tiered && qos_tier_bg_ok_i[promo.part];
+  assign pro_ok       = !promo_drop && promo_valid && qos_tier_bg_ok_i[promo.part];
   assign pick_dem     = dem_ok && (!prefer_pro_q || !pro_ok);
   assign cmd_load     = !cmd_valid_q && (dem_ok || pro_ok);
   assign demote_ready = cmd_load && pick_dem;
   assign promo_ready  = (cmd_load && !pick_dem) || promo_drop;
   assign next_pg      = pick_dem ? demote : promo;
+
+  // A command of a region put on hold before the engine took it is withdrawn.
+  // A demotion goes back to the sweep, a promotion is dropped like one that
+  // found no frame.
+  assign cmd_held     = csr_tier_region_hold_i[cmd_q.pg.region];
+  assign cmd_issue    = cmd_valid_q && !cmd_held;
+  assign cmd_go       = cmd_issue && cmd_ready;
+  assign cmd_cancel   = cmd_valid_q && cmd_held;
+  assign dem_cancel   = cmd_cancel && cmd_q.kind == MoveDemote;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -228,10 +247,10 @@ module svr_tier
         cmd_q.desc_line <= pick_dem ? demote_line :
                            {promo_region.desc_base, {LineIdxW{1'b0}}} + MemLineW'(promo.page);
         prefer_pro_q <= pick_dem;
-      end else if (cmd_ready) begin
+      end else if (cmd_go || cmd_cancel) begin
         cmd_valid_q <= 1'b0;
       end
-      if (cmd_valid_q && cmd_ready) begin
+      if (cmd_go) begin
         run_valid_q <= 1'b1;
         run_pg_q    <= cmd_q.pg;
       end else if (done_valid) begin
@@ -275,7 +294,7 @@ module svr_tier
   ) u_copy (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
-      .cmd_valid_i           (cmd_valid_q),
+      .cmd_valid_i           (cmd_issue),
       .cmd_ready_o           (cmd_ready),
       .cmd_i                 (cmd_q),
       .done_valid_o          (done_valid),
@@ -363,7 +382,7 @@ module svr_tier
 
   always_comb begin
     tier_csr_busy_o = sweep_busy | eng_busy;
-    if (cmd_valid_q) begin
+    if (cmd_issue) begin
       tier_csr_busy_o[cmd_q.pg.region] = 1'b1;
     end
   end

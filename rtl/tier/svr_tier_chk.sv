@@ -7,32 +7,34 @@ module svr_tier_chk
   import svr_pkg::*;
   import svr_tier_pkg::*;
 (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input logic                     mdc_tier_append_valid_i,
-    input svr_pgref_t               mdc_tier_append_i,
-    input logic       [NumPart-1:0] tier_mdc_append_ok_o,
-    input logic       [NumPart-1:0] tier_mdc_lapfail_o,
-    input logic       [NumPart-1:0] alloc_mdc_frame_valid_i,
-    input logic       [NumPart-1:0] alloc_tier_freed_i,
-    input logic                     tier_mdc_valid_o,
-    input logic                     tier_mdc_ready_i,
-    input svr_eop_t                 tier_mdc_op_o,
-    input logic                     tier_msch_valid_o,
-    input logic                     tier_msch_ready_i,
-    input svr_dreq_t                tier_msch_req_o,
-    input svr_wdata_t               tier_msch_wdata_o,
-    input logic                     tier_csr_err_valid_o,
-    input logic                     cmd_valid_q,
-    input logic                     cmd_ready,
-    input svr_mvcmd_t               cmd_q,
-    input logic                     done_valid,
-    input logic                     run_valid_q,
-    input logic                     age_valid,
-    input logic                     age_ready,
-    input svr_eop_t                 age_op,
-    input logic                     ring_valid,
-    input svr_dreq_t                ring_req
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic       [NumRegion-1:0] csr_tier_region_hold_i,
+    input logic                       mdc_tier_append_valid_i,
+    input svr_pgref_t                 mdc_tier_append_i,
+    input logic       [  NumPart-1:0] tier_mdc_append_ok_o,
+    input logic       [  NumPart-1:0] tier_mdc_lapfail_o,
+    input logic       [  NumPart-1:0] alloc_mdc_frame_valid_i,
+    input logic       [  NumPart-1:0] alloc_tier_freed_i,
+    input logic                       tier_mdc_valid_o,
+    input logic                       tier_mdc_ready_i,
+    input svr_eop_t                   tier_mdc_op_o,
+    input logic                       tier_msch_valid_o,
+    input logic                       tier_msch_ready_i,
+    input svr_dreq_t                  tier_msch_req_o,
+    input svr_wdata_t                 tier_msch_wdata_o,
+    input logic                       tier_csr_err_valid_o,
+    input logic                       cmd_valid_q,
+    input logic                       cmd_ready,
+    input logic                       cmd_go,
+    input svr_mvcmd_t                 cmd_q,
+    input logic                       done_valid,
+    input logic                       run_valid_q,
+    input logic                       age_valid,
+    input logic                       age_ready,
+    input svr_eop_t                   age_op,
+    input logic                       ring_valid,
+    input svr_dreq_t                  ring_req
 );
 
   // ==========================================================================
@@ -55,9 +57,11 @@ module svr_tier_chk
   ))
   else $fatal(1, "%m: a_msch_hold");
 
+  // A command is kept until the engine takes it, or withdrawn for a hold
   a_cmd_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cmd_valid_q && !cmd_ready |=> cmd_valid_q && $stable(
+    cmd_valid_q && !cmd_ready && !csr_tier_region_hold_i[cmd_q.pg.region] |=>
+      cmd_valid_q && $stable(
       cmd_q
   ))
   else $fatal(1, "%m: a_cmd_hold");
@@ -96,6 +100,31 @@ module svr_tier_chk
       age_op
   ))
   else $fatal(1, "%m: a_age_hold");
+
+  // Nothing new starts on a region under a commit: no look-up is offered
+  // and no move is handed to the engine
+  logic                 age_valid_past;
+  logic [NumRegion-1:0] hold_past;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_valid_past <= 1'b0;
+      hold_past      <= '0;
+    end else begin
+      age_valid_past <= age_valid;
+      hold_past      <= csr_tier_region_hold_i;
+    end
+  end
+
+  a_age_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    age_valid && !age_valid_past |-> !hold_past[age_op.region])
+  else $fatal(1, "%m: a_age_not_held");
+
+  a_move_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_go |-> !csr_tier_region_hold_i[cmd_q.pg.region])
+  else $fatal(1, "%m: a_move_not_held");
 
   a_done_with_move :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid |-> run_valid_q)

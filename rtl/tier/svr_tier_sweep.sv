@@ -9,6 +9,7 @@ module svr_tier_sweep
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
     input  svr_region_t    [NumRegion-1:0]                csr_region_i,
+    input  logic           [NumRegion-1:0]                region_hold_i,
     input  svr_part_pool_t [  NumPart-1:0]                csr_part_i,
     input  logic           [  NumPart-1:0][FrameCntW-1:0] alloc_used_frames_i,
     input  logic           [  NumPart-1:0]                alloc_tier_freed_i,
@@ -43,6 +44,7 @@ module svr_tier_sweep
     /* verilator lint_off UNUSEDSIGNAL */  // the page is the sweep's own
     input  svr_mvdone_t                                   done_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                          dem_cancel_i,
     output logic           [NumRegion-1:0]                busy_region_o
 );
 
@@ -54,6 +56,7 @@ module svr_tier_sweep
   logic [NumPart-1:0] lap_active_q;
   logic [NumPart-1:0] lap_freed_q;
   logic [NumPart-1:0] lapfail_q;
+  logic [NumPart-1:0] lap_skip_q;
   logic [NumPart-1:0][RingCntW-1:0] lap_left_q;
   logic [NumPart-1:0] lap_hold;
   logic [NumPart-1:0] lap_end;
@@ -121,6 +124,9 @@ module svr_tier_sweep
   logic [MemLineW-1:0] dem_line_q;
   logic dem_commit;
   logic dem_back;
+  logic dem_held;
+  logic dem_skip;
+  logic pass;
   svr_pgref_t ent_pg;
 
   assign region = csr_region_i[ent_q.region];
@@ -128,6 +134,7 @@ module svr_tier_sweep
   assign rsp_fire      = mdc_eng_rsp_valid_i && mdc_eng_rsp_i.eng == EngW'(EngTier) &&
                          mdc_eng_rsp_i.op == LopAge;
   assign ent_pg = '{part: part_q, region: ent_q.region, page: ent_q.page};
+  assign pass = state_q == SweepLook && ent_q.valid && region_hold_i[ent_q.region];
 
   always_comb begin
     act_done = 1'b0;
@@ -162,8 +169,14 @@ module svr_tier_sweep
           end
         end
         SweepLook: begin
-          // invalid entries and entries of a region no longer tiered are dropped
-          if (!ent_q.valid || !region_tiered) begin
+          // invalid entries and entries of a region no longer tiered are
+          // dropped, and those of a held region go back to the ring untouched
+          if (!ent_q.valid) begin
+            state_q <= SweepIdle;
+          end else if (region_hold_i[ent_q.region]) begin
+            state_q  <= SweepAct;
+            status_q <= EngKeep;
+          end else if (!region_tiered) begin
             state_q <= SweepIdle;
           end else begin
             state_q        <= SweepAge;
@@ -233,6 +246,10 @@ module svr_tier_sweep
   assign dem_commit = done_valid_i && done_i.kind == MoveDemote && done_i.status == MvCommitted;
   assign dem_back = done_valid_i && done_i.kind == MoveDemote && done_i.status != MvCommitted;
 
+  // A demotion of a held region is not offered and goes back to the ring
+  assign dem_held = region_hold_i[dem_pg_q.region];
+  assign dem_skip = (dem_q == DemPend && dem_held) || (dem_q == DemMove && dem_cancel_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dem_q      <= DemIdle;
@@ -248,14 +265,16 @@ module svr_tier_sweep
           end
         end
         DemPend: begin
-          if (demote_ready_i) begin
+          if (dem_held) begin
+            dem_q <= DemBack;
+          end else if (demote_ready_i) begin
             dem_q <= DemMove;
           end
         end
         DemMove: begin
           if (dem_commit) begin
             dem_q <= DemIdle;
-          end else if (dem_back) begin
+          end else if (dem_back || dem_cancel_i) begin
             dem_q <= DemBack;
           end
         end
@@ -269,7 +288,7 @@ module svr_tier_sweep
     end
   end
 
-  assign demote_valid_o = dem_q == DemPend;
+  assign demote_valid_o = dem_q == DemPend && !dem_held;
   assign demote_o       = dem_pg_q;
   assign demote_line_o  = dem_line_q;
 
@@ -284,6 +303,8 @@ module svr_tier_sweep
     logic keep_here;
     logic dem_here;
     logic freed_now;
+    logic skip_now;
+    logic retry;
     logic start;
 
     assign look_here = state_q != SweepIdle && part_q == PartW'(p);
@@ -298,6 +319,12 @@ module svr_tier_sweep
     assign freed_now = (state_q == SweepAct && status_q == EngFreed && part_q == PartW'(p)) ||
                        (dem_commit && dem_pg_q.part == PartW'(p));
     assign start = force_q[p] && !lap_active_q[p];
+
+    // A lap that passed over entries of a held region, or gave up a demotion
+    // for a hold, proves no shortage, so it ends with no lapfail and another
+    // lap begins. The hold lasts only until the region commit.
+    assign skip_now = (pass && part_q == PartW'(p)) || (dem_skip && dem_pg_q.part == PartW'(p));
+    assign retry = lap_skip_q[p] && !lap_freed_q[p] && !freed_now;
     assign lap_end[p] = lap_active_q[p] && !outstanding[p] &&
                         (lap_left_q[p] == '0 || ring_count_i[p] == '0);
 
@@ -308,6 +335,7 @@ module svr_tier_sweep
         lap_active_q[p] <= 1'b0;
         lap_freed_q[p]  <= 1'b0;
         lap_left_q[p]   <= '0;
+        lap_skip_q[p]   <= 1'b0;
         lapfail_q[p]    <= 1'b0;
       end else begin
         if (alloc_used_frames_i[p] > FrameCntW'(csr_part_i[p].frame_high)) begin
@@ -322,11 +350,12 @@ module svr_tier_sweep
           force_q[p]      <= 1'b0;
           lap_active_q[p] <= 1'b0;
         end else if (lap_end[p]) begin
-          force_q[p]      <= mdc_tier_force_i[p];
+          force_q[p]      <= mdc_tier_force_i[p] || retry;
           lap_active_q[p] <= 1'b0;
         end else if (start) begin
           lap_active_q[p] <= 1'b1;
           lap_freed_q[p]  <= 1'b0;
+          lap_skip_q[p]   <= 1'b0;
           lap_left_q[p]   <= ring_count_i[p] + RingCntW'(held[p]);
         end else if (mdc_tier_force_i[p]) begin
           force_q[p] <= 1'b1;
@@ -336,6 +365,9 @@ module svr_tier_sweep
           if (freed_now) begin
             lap_freed_q[p] <= 1'b1;
           end
+          if (skip_now) begin
+            lap_skip_q[p] <= 1'b1;
+          end
           if (pop_fire && pop_part == PartW'(p) && lap_left_q[p] != '0) begin
             lap_left_q[p] <= lap_left_q[p] - 1'b1;
           end
@@ -343,7 +375,7 @@ module svr_tier_sweep
 
         if (alloc_tier_freed_i[p] || alloc_mdc_frame_valid_i[p]) begin
           lapfail_q[p] <= 1'b0;
-        end else if (lap_end[p] && !lap_freed_q[p] && !freed_now) begin
+        end else if (lap_end[p] && !lap_freed_q[p] && !freed_now && !lap_skip_q[p]) begin
           lapfail_q[p] <= 1'b1;
         end
       end
@@ -357,21 +389,35 @@ module svr_tier_sweep
   // ==========================================================================
   // Regions in use
   // ==========================================================================
-  // While the entry is read its region is not known yet, so every region
-  // counts as busy for that cycle.
+  // A look-up in svr_mdc and a demotion handed to the engine are work on the
+  // region. An entry between pop and look-up, or on its way back to the ring,
+  // touches no descriptor, and a held region never gets past that point, so
+  // such entries do not keep a held region busy. While the entry is read its
+  // region is not known yet, so every region that is not held counts as busy
+  // for that cycle.
+  logic [NumRegion-1:0] busy_look;
+  logic [NumRegion-1:0] busy_ring;
+
   always_comb begin
-    busy_region_o = '0;
+    busy_look = '0;
+    busy_ring = '0;
     if (state_q == SweepEntry) begin
-      busy_region_o = '1;
+      busy_ring = '1;
+    end else if (state_q == SweepAge || state_q == SweepWait) begin
+      busy_look[ent_q.region] = 1'b1;
     end else if (state_q != SweepIdle) begin
-      busy_region_o[ent_q.region] = 1'b1;
+      busy_ring[ent_q.region] = 1'b1;
     end
     if (keep_valid_q) begin
-      busy_region_o[keep_q.region] = 1'b1;
+      busy_ring[keep_q.region] = 1'b1;
     end
-    if (dem_q != DemIdle) begin
-      busy_region_o[dem_pg_q.region] = 1'b1;
+    if (dem_q == DemMove) begin
+      busy_look[dem_pg_q.region] = 1'b1;
+    end else if (dem_q != DemIdle) begin
+      busy_ring[dem_pg_q.region] = 1'b1;
     end
   end
+
+  assign busy_region_o = busy_look | (busy_ring & ~region_hold_i);
 
 endmodule
