@@ -22,7 +22,7 @@ include $(wildcard dv/*/*.mk)
 include $(wildcard model/model.mk)
 include $(wildcard formal/formal.mk)
 
-.PHONY: all ci lint test elab model synth pnr mutants clean $(addprefix test-,$(TESTS))
+.PHONY: all ci lint test elab model synth synth-unit pnr mutants clean $(addprefix test-,$(TESTS))
 
 all: lint test elab
 
@@ -64,6 +64,13 @@ ci:
 synth:
 	syn/flow.sh svr_imc rtl/svr_imc.f synth
 	syn/flow.sh svr_imc rtl/svr_imc.f timing
+
+# One unit alone, for example make synth-unit UNIT=msch
+synth-unit:
+	@mkdir -p $(BUILD)/syn-unit
+	@printf -- '-f rtl/svr_common.f\n-f rtl/svr_$(UNIT).f\n' > $(BUILD)/syn-unit/svr_$(UNIT).f
+	FLOW_WORK=$(abspath $(BUILD))/syn-unit syn/flow.sh svr_$(UNIT) $(BUILD)/syn-unit/svr_$(UNIT).f synth
+	FLOW_WORK=$(abspath $(BUILD))/syn-unit syn/flow.sh svr_$(UNIT) $(BUILD)/syn-unit/svr_$(UNIT).f timing
 
 # ----------------------------------------------------------------------------
 # mutants: the drawn one-line faults of every unit whose tests passed

@@ -180,7 +180,9 @@ RGN_COMMIT      31      GO
 
 A commit runs these steps, with ``STATUS.COMMIT`` set throughout:
 
-1. ``csr_hif_region_hold_o[n]`` is asserted.
+1. ``csr_hif_region_hold_o[n]`` is asserted. It holds new host operations
+   in ``svr_hif``, new sweep look-ups and moves in ``svr_tier`` and new
+   repacks in ``svr_rpk`` for that region.
 2. From the second cycle of the hold on, the block waits until
    ``hif_csr_region_busy_i[n]``, ``tier_csr_busy_i[n]`` and
    ``rpk_csr_busy_i[n]`` are low in the same cycle.
