@@ -40,7 +40,8 @@ Port                            Dir   Type                            Meaning
 ``tier_mdc_append_ok_i``        in    ``logic [NumPart-1:0]``         ring of *p* takes an append this cycle
 ``mdc_tier_promote_valid_o``    out   ``logic``                       valid only, compressed page is hot
 ``mdc_tier_promote_o``          out   ``svr_pgref_t``                 page and owner
-``mdc_tier_force_o``            out   ``logic [NumPart-1:0]``         pulse, a write of *p* got ``NackFrame``
+``mdc_tier_force_o``            out   ``logic [NumPart-1:0]``         pulse, a write of *p* got ``NackFrame``,
+                                                                      or *p* waits for a repack's frame
 ``tier_mdc_lapfail_i``          in    ``logic [NumPart-1:0]``         a lap of *p* freed nothing, no frame free
 ``mdc_rpk_req_valid_o``         out   ``logic``                       valid only, repack request
 ``mdc_rpk_req_o``               out   ``svr_pgref_t``                 page and owner
@@ -86,8 +87,10 @@ compressed               read, merge, copy   own slot: ``PlaceSlot`` at class 8.
 compressed               write, *c* ≤ *L*    ``PlacePacked`` at *L* (``PlaceNone`` at *L* = 0), own slot freed
 compressed               write, *c* > *L*    own slot, else the lowest free usable slot: ``PlaceSlot`` at
                                              class 8. Else: page locked, NACK ``NackMove``; owner's
-                                             ``rpk_mdc_capfail_i``, SLVERR ``ErrSpace``; otherwise NACK
-                                             ``NackRepack`` and a repack request (page, owner)
+                                             ``rpk_mdc_capfail_i``, or owner's frame wait and
+                                             ``tier_mdc_lapfail_i``, SLVERR ``ErrSpace``; otherwise NACK
+                                             ``NackRepack`` and a repack request (page, owner), and
+                                             ``mdc_tier_force_o`` of the owner while its frame wait is set
 =======================  ==================  =================================================================
 
 A page locked by an engine is placed the same way, except that a write to a
@@ -162,7 +165,8 @@ Operation      Effect in the modify slot                                        
                else the staged descriptor is written (ring bit set and an append     ``EngOk``
                raised for an uncompressed page with ring bit clear), lock and pin
                released, wake, commit mop sent to ``svr_ldec``
-``LopAbort``   lock and pin released if held, wake                                   ``EngOk``
+``LopAbort``   lock and pin released if held, wake; from engine 1 with               ``EngOk``
+               ``op.force_age``: frame wait of ``op.part`` set and its sweep forced
 ``LopAge``     not ``op.part``'s uncompressed page with ring bit: ring bit cleared   ``EngStale``
                if set and the page is not ``op.part``'s uncompressed page
                locked by either engine                                               ``EngKeep``
@@ -175,6 +179,12 @@ The response descriptor is the one the operation found in the modify slot.
 A sweep look-up whose fill failed is answered ``EngKeep`` so that the ring
 entry is kept. A host write error that poisons a locked page sets the
 poisoned-during-move bit as well as the descriptor's poison bit.
+
+The frame wait of a partition marks that its last repack became a promotion
+and found no frame. Every other ``LopAbort`` or ``LopCommit`` of engine 1
+for the partition clears it. A write that waits for such a repack keeps the
+owner's sweep forced, and it is refused only after a forced lap freed
+nothing, as a first write with no frame is.
 
 6.5 Page clear and frees
 ------------------------

@@ -142,7 +142,10 @@ A region that is not enabled in tiered mode is skipped without a lock.
 All requests of a destination are issued back to back. When one is refused,
 no further request is issued, the answers still due are collected, the
 storage already granted is freed in one free, LopAbort is sent and the
-command ends with MvNoSpace.
+command ends with MvNoSpace. When the refused destination is the frame of a
+repack that became a promotion, the LopAbort carries ``force_age`` set, so
+that ``svr_mdc`` forces the owner's sweep and the waiting write is served
+under the frame-shortage rule.
 
 1.5 Copy and Packing
 --------------------

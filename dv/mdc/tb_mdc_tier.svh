@@ -531,6 +531,7 @@
       if (free_q.size() != 1) fail("clear: free count");
       f = free_q.pop_front();
       if (f.part != d.part) fail("clear: free charged to the wrong partition");
+      if (!f.chunk) fail("clear: chunks freed to the frame pool");
       for (int k = 0; k < ChunksPerPg; k++) begin
         if (f.mask[k] != (d.chunk[k] != 0) || (f.mask[k] && f.ptr[k] != d.chunk[k]))
           fail("clear: freed chunks");
@@ -732,7 +733,8 @@
     t_unlock(pa);
     while (clear_busy) @(posedge clk);
     clear_mode = ModeCip;
-    if (free_q.size() != 1 || free_q[0].mask != 8'h0f || free_q[0].part != 3) fail("clear free");
+    if (free_q.size() != 1 || free_q[0].mask != 8'h0f || free_q[0].part != 3 ||
+        !free_q[0].chunk) fail("clear free");
     model.delete(pa);
     tm[pa] = '0;
     t_host(LopRead, pa, 0, 0, 3, "read after the clear");

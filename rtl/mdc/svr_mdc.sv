@@ -306,6 +306,7 @@ module svr_mdc
   logic                                         plc_promote;
   logic                                         plc_repack;
   logic                                         plc_force;
+  logic                                         plc_force_own;
   logic                                         plc_dirty;
   svr_mop_t                                     m_out_mop;
   svr_desc_t                                    m_clear_desc;
@@ -317,6 +318,9 @@ module svr_mdc
   logic                                         rpk_valid_q;
   svr_pgref_t                                   rpk_q;
   logic      [   NumPart-1:0]                   force_q;
+  logic      [   NumPart-1:0]                   frame_wait_q;
+  logic                                         rpk_end;
+  logic                                         rpk_no_frame;
 
   // hotness sampling
   logic      [   SampleW-1:0]                   sample_cnt_q;
@@ -1149,6 +1153,8 @@ module svr_mdc
       .append_ok_i  (tier_mdc_append_ok_i[m_req_q.cop.lop.part]),
       .lapfail_i    (tier_mdc_lapfail_i[m_req_q.cop.lop.part]),
       .capfail_i    (rpk_mdc_capfail_i[m_desc.part]),
+      .frame_wait_i (frame_wait_q[m_desc.part]),
+      .own_lapfail_i(tier_mdc_lapfail_i[m_desc.part]),
       .promote_i    (csr_mdc_pool_i.promote),
       .mop_o        (m_mop),
       .lay_o        (plc_lay),
@@ -1160,6 +1166,7 @@ module svr_mdc
       .promote_o    (plc_promote),
       .repack_o     (plc_repack),
       .force_o      (plc_force),
+      .force_own_o  (plc_force_own),
       .dirty_o      (plc_dirty)
   );
 
@@ -1170,12 +1177,13 @@ module svr_mdc
   // one keeps its frame, owner, tier and ring bit, so its ring entry stays
   // valid.
   always_comb begin
-    m_clear_desc  = '0;
-    m_clear_lay   = '0;
-    m_clear_free  = '0;
-    m_clear_frees = 1'b0;
-    m_clear_free.part = m_desc.part;
-    m_clear_free.ptr  = m_desc.chunk;
+    m_clear_desc       = '0;
+    m_clear_lay        = '0;
+    m_clear_free       = '0;
+    m_clear_frees      = 1'b0;
+    m_clear_free.chunk = 1'b1;
+    m_clear_free.part  = m_desc.part;
+    m_clear_free.ptr   = m_desc.chunk;
     if (m_req_q.tiered && m_desc.tier) begin
       m_clear_desc.chunk = m_desc.chunk;
       m_clear_desc.part  = m_desc.part;
@@ -1283,6 +1291,12 @@ module svr_mdc
     end
   end
 
+  // Frame wait of a repack owner: its last repack became a promotion and
+  // found no frame (an abort marked with force_age)
+  assign rpk_end      = m_valid_q && m_eng && m_req_q.eng == EngW'(EngRpk) &&
+                        (m_req_q.cop.lop.op == LopAbort || m_req_q.cop.lop.op == LopCommit);
+  assign rpk_no_frame = m_req_q.cop.lop.op == LopAbort && m_req_q.force_age;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q     <= 1'b0;
@@ -1290,6 +1304,7 @@ module svr_mdc
       promote_valid_q <= 1'b0;
       rpk_valid_q     <= 1'b0;
       force_q         <= '0;
+      frame_wait_q    <= '0;
     end else begin
       rsp_valid_q     <= lk_rsp_valid;
       lk_wake_q       <= lk_wake;
@@ -1298,6 +1313,15 @@ module svr_mdc
       force_q         <= '0;
       if (m_valid_q && !m_eng && m_act_q.out && plc_force) begin
         force_q[m_req_q.cop.lop.part] <= 1'b1;
+      end
+      if (m_valid_q && !m_eng && m_act_q.out && plc_force_own) begin
+        force_q[m_desc.part] <= 1'b1;
+      end
+      if (rpk_end) begin
+        frame_wait_q[m_req_q.cop.lop.part] <= rpk_no_frame;
+        if (rpk_no_frame) begin
+          force_q[m_req_q.cop.lop.part] <= 1'b1;
+        end
       end
     end
   end

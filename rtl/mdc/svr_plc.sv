@@ -23,6 +23,8 @@ module svr_plc
     input logic                 append_ok_i,
     input logic                 lapfail_i,
     input logic                 capfail_i,
+    input logic                 frame_wait_i,
+    input logic                 own_lapfail_i,
     input logic [     HotW-1:0] promote_i,
 
     output svr_mop_t  mop_o,
@@ -35,6 +37,7 @@ module svr_plc
     output logic      promote_o,
     output logic      repack_o,
     output logic      force_o,
+    output logic      force_own_o,
     output logic      dirty_o
 );
 
@@ -110,6 +113,7 @@ module svr_plc
     promote_o    = 1'b0;
     repack_o     = 1'b0;
     force_o      = 1'b0;
+    force_own_o  = 1'b0;
     dirty_o      = 1'b0;
     counted      = 1'b0;
     d            = desc_i;
@@ -236,14 +240,18 @@ module svr_plc
         nack_o       = 1'b1;
         nack_cause_o = NackMove;
         counted      = 1'b0;
-      end else if (capfail_i) begin
+      end else if (capfail_i || (frame_wait_i && own_lapfail_i)) begin
         mop_o.resp = RespSlverr;
         mop_o.err  = ErrSpace;
         counted    = 1'b0;
       end else begin
+        // The owner's last repack became a promotion that found no frame,
+        // so the write waits for a frame as a first write does and keeps
+        // the owner's sweep forced while it waits.
         nack_o       = 1'b1;
         nack_cause_o = NackRepack;
         repack_o     = 1'b1;
+        force_own_o  = frame_wait_i;
         counted      = 1'b0;
       end
       promote_o = counted && sample_i && promote_i != '0 && hot_inc >= promote_i && !locked_i;

@@ -163,6 +163,11 @@ module svr_copy
         ctl_valid     = locked_q && !abort_sent_q;
         ctl_op.op     = LopAbort;
         ctl_op.poison = copy_err_q || wr_err;
+        // A repack that became a promotion and found no frame marks its
+        // abort, so that svr_mdc forces the owner's sweep for the waiting
+        // write.
+        ctl_op.force_age = cmd_q.kind == MoveRepack && kind_q == MovePromote &&
+                           status_q == MvNoSpace;
       end
       default: begin
         ctl_valid = 1'b0;
