@@ -75,10 +75,10 @@ that measured it.
 | Random 64-byte reads, bypass, 80 cycles downstream | 1.000 lines per cycle, 115 cycles AR to R | at least 0.9 | `make test-tb_throughput` |
 | Random 64-byte reads, compress in place, descriptors cached | 1.000 lines per cycle, 110.9 cycles average AR to R | at least 0.9 | `make test-tb_throughput` |
 | Reads of three partitions while a fourth streams slow writes | 99.3% of their rate with it idle | at least 95% | `make test-tb_wq_share` |
-| Isolation: worst 10,000-cycle window of 15 partitions against their minimum share, partition 0 streaming into a tiered region | at least 100.7% of the minimum for every partition | at least 95% | `make test-tb_qos_isolation` |
-| Isolation: 99th-percentile read latency rise of those partitions | 23% to 62% (138 cycles idle, 170 to 223 streaming); 14 of 15 miss | at most 25% | `make test-tb_qos_isolation` |
+| Isolation: worst 10,000-cycle window of 15 partitions against their minimum share, partition 0 streaming into a tiered region | at least 100.8% of the minimum for every partition | at least 95% | `make test-tb_qos_isolation` |
+| Isolation: 99th-percentile read latency rise of those partitions | 24.6% to 70.3% (138 cycles idle, 172 to 235 streaming); 14 of 15 miss | at most 25% | `make test-tb_qos_isolation` |
 | Compressed-tier read over uncompressed-tier read, descriptor hit, one read at a time | +0 / +1 / +1 cycles maximum (one-beat, two-beat in a chunk, two-beat across chunks) | at most 8 | `make test-tb_tier_latency` |
-| The same under moderate load | +20 / +21 / +22 cycles maximum | \- | `make test-tb_tier_latency` |
+| The same under moderate load from a bypass region, mean over the uncompressed mean | +5.4 / +1.7 / +8.5 cycles (maxima +10 / +10 / +12 over that mean) | at most 8 | `make test-tb_tier_latency` |
 | Hard partition at 100 lines per 1,024 cycles | 802 lines in 8 periods | within the rate | `make test-tb_qos_change` |
 | Moves with a background bucket of 40 per 1,024 cycles | one move per 4,012 to 4,216 cycles | one per 4,096 | `make test-tb_qos_bg` |
 | Descriptor updates: one page, 8 pages, 512 random pages, 32 pages of one bank | 1.000, 1.000, 1.000, 0.702 per cycle | 1 per cycle | `make test-mdc_update_rate` |
@@ -89,9 +89,42 @@ that measured it.
 | Hazard ordering of the host port | proved unbounded (abc pdr) at 2 read and 2 write trackers; planted faults fail | \- | `make formal` |
 | Allocator ownership and conservation | bounded proof passes at depth 15 (one frame pool, 2 partitions, 2-entry lines); planted fault fails | \- | `make formal-alloc` |
 | Regulator minimum grant | proved unbounded (abc pdr) at 3 partitions: a work-conserving partition with tokens and a ready request waits at most 2 dispatch slots; planted faults fail | \- | `make formal-qos` |
-| Mutants | MUTANT_LINE | survivors tested or waived, at most 2 waived | `make mutants` |
+| Mutants | 38 rows run: 36 killed, 2 waived as equivalent (M17, M41), none survived | survivors tested or waived, at most 2 waived | `make mutants` |
 
-SYNTH_SECTION
+`make synth` synthesizes the whole design with the flow's Yosys and times
+the netlist at the slow corner before placement, with ideal clocks and
+unbuffered nets, so high-fanout nets make its path delays pessimistic (the
+compressor's worst path there is -1,045 ps, where `make pnr` routed it with
++617 ps). The following table gives its runs.
+
+| Design | Cells | Area (um2) | Worst setup slack, clock group | Worst path | Measured by |
+|---|---|---|---|---|---|
+| bypass and compress in place, before the tiered units | 661,240 | 134,723 | -15,392 ps | read completion into the host port's region-busy count (reworked since) | `make synth` |
+| every unit wired in | not finished | \- | \- | \- | `make synth` |
+
+The asynchronous group of the first run shows the unbuffered reset net
+(fanout 42,669) at -256,777 ps; the reset tree is built at clock tree
+synthesis, so that figure is no path of the RTL. Per unit, the worst setup
+slack of that run was -15,392 ps in `svr_hif`, -2,062 ps in `svr_msch`,
+-1,045 ps in `svr_lcmp`, -931 ps in `svr_ldec` and -567 ps in `svr_csr`;
+`svr_mdc` met the clock. The run of the integrated design was still in
+ABC's technology mapping after more than three hours on a machine shared
+with the test builds, so it gives no figure.
+
+`make synth-unit UNIT=<unit>` runs the same synthesis and timing on one unit
+with ideal inputs. The following table gives the unit runs made since.
+
+| Unit | Cells | Worst setup slack | Measured by |
+|---|---|---|---|
+| `svr_lcmp` | 19,459 | +834.2 ps (ready passed through from the descriptor cache to the host port) | `make synth-unit UNIT=lcmp` |
+| `svr_csr`, counter events at the unit inputs | 73,199 | +61.7 ps (beat partition into the 59-bit byte counter) | `make synth-unit UNIT=csr` |
+| `svr_csr`, counter events and clear registered | 72,971 | +296.4 ps (chunk availability into the error count) | `make synth-unit UNIT=csr` |
+
+The scheduler's select now registers the first two eligible entries in
+stage 1, so the launch path holds no search, and the run length is computed
+beside the launch choice. Its unit synthesis did not finish, so the effect
+on the -2,062 ps path is not measured. The host port's -15,392 ps path was
+reworked before this table and is not measured since either.
 
 The design is far past 40,000 cells, so `make pnr` takes it unit by unit at
 full size from one configuration and one constraint file (`syn/config.mk`,
@@ -111,36 +144,50 @@ release; the following table gives what the previous release reached
 Each line names a failing check, a missed target or a weakness, and its
 reason where it is known.
 
-- Top-level tests of tiered mode that fail, listed in `dv/known_failures.txt`
-  and run in every `make test`:
-  - `tb_tier_random` and `tb_tier_mode_change`: host writes stay open past
-    the completion bound (20,000 cycles) while pages are moved and swept,
-    a hang of parked writes whose cause is not isolated.
-  - `tb_tier_promote_demote` and `tb_tier_slots_repack`: the host port's
-    write-credit count underflows (assertion `a_credit_total`), and
-    `tb_tier_rsv_quota_change` stops on the scheduler's matching assertion
-    `a_host_write_ready`. A compressed-tier line rewritten in place across
-    a beat boundary is written as two beats, which take two scheduler write
-    entries and return two credits, while the host port takes one credit
-    per write line. This cause was found by reading the RTL and is not yet
-    confirmed by a directed test. The fix (two credits for a tiered write,
-    the unused one returned with the completion or the NACK) spans
-    `svr_hif` and `svr_ldec` and is not made.
-  - `tb_tier_quota_park`: a first write with no frame left is not answered
-    SLVERR after the forced lap.
-  - `tb_tier_rsv_refuse`: a partition beside a raised reservation holds no
-    frame where the test expects 10.
-  - `tb_tier_free_push`: the test pushes entries to a partition's own list
-    before raising its reservation, so the rebalancer moves them to the
-    shared list first; the specification does not bound when rebalancing
-    ends, and the test expects it done at its check.
-  - `tb_tier_cx_late_write`: the demotion of the counterexample never copies
-    line 63 while the memory port holds AWREADY low.
+- Top-level tests that fail, listed in `dv/known_failures.txt` and run in
+  every `make test`:
+  - `tb_tier_random`: first writes parked for a frame retry in no order of
+    age, so each freed frame goes to whichever retry reaches the descriptor
+    cache first. The oldest write of a partition can lose every time and
+    stay open past the completion bound (20,000 cycles), while every lap
+    frees a frame, so it never gets SLVERR either. A fix hands a freed
+    frame to the oldest parked write, which needs the parking order of
+    `svr_hif`.
+  - `tb_tier_slots_repack` and `tb_tier_rsv_quota_change`: a write stays
+    open past the completion bound while pages are repacked or quotas
+    change (cause not isolated; the write-credit fault these tests found
+    before is fixed).
   - `tb_qos_isolation`: the 99th-percentile read latency of 14 of the 15
-    partitions rises by 23% to 62% while partition 0 streams, against 25%.
-  - `tb_tier_latency`: under moderate load, compressed-tier reads add up to
-    22 cycles; the load of this test keeps uncompressed reads in open rows,
-    so the comparison is biased, and the one-at-a-time run meets the target.
+    partitions rises by 25.4% to 70.3% while partition 0 streams, against
+    25%, after two attempts. The scheduler adds no queueing there. The
+    victims' reads wait ahead of it, in the descriptor cache, whose issue
+    stage alternates engine and internal operations with host operations
+    one for one, so partition 0's copy reads, locks and commits take every
+    other slot in bursts; its NACKed writes also retry at in-share priority.
+  - `tb_tier_latency`: one read at a time, compressed-tier reads add at
+    most +0 / +1 / +1 cycles. Under moderate load from a bypass region the
+    chunk-crossing read averages 8.5 cycles over the uncompressed read
+    against 8, after two attempts; the scheduler issues the two beats in
+    consecutive cycles, and the excess is the bank-conflict delay of the
+    second chunk's bank. Under load the test holds the means to 8, because
+    single reads of both tiers spread by up to 10 cycles.
+- The specification bounds neither the waits of a forced lap or of a held
+  page nor the end of reservation rebalancing, and no status shows that
+  rebalancing or the copy engines are idle; tests wait on memory-port
+  silence instead.
+- A write whose repack became a promotion without a frame waits by
+  retrying: each retry starts a repack that aborts again, taking
+  descriptor-cache slots until the forced sweep frees a frame. The "lap
+  freed nothing" signal that ends such a wait with SLVERR looks only at
+  growth frames (use below quota less headroom). No unit test of the
+  descriptor cache covers this frame wait; `tb_tier_r34` does.
+- While a region commit holds a tiered region, the sweep passes that
+  region's ring entries back onto the ring in order; a ring that holds only
+  such entries keeps cycling them, with the ring traffic that causes, until
+  the commit ends.
+- A capacity abort of a repack refuses the next write needing a repack on
+  any page of that partition, where the specification limits it to the
+  page whose repack aborted, because the refusal port carries no page.
 - The isolation test's partition 0 issued fewer writes than intended (its
   writes stall for long spells), so its stress is lighter than the
   requirement's case.
@@ -157,11 +204,18 @@ reason where it is known.
   The gate-level test of the synthesized netlist is not run.
 - Read latency in a bypass region is 115 cycles at 80 cycles downstream,
   against about 95 in the plan's budget. The throughput target is met.
-- Unit sizes: `svr_hif` synthesizes to 238,315 cells (246,665 before),
-  dominated by 384 42-bit comparators of the hazard table, which a second
-  ordering port per cycle requires; `svr_msch` was 226,598 cells before its
-  five lanes and was not synthesized alone afterwards. Neither was shrunk
-  to what its storage explains.
+- Unit sizes: `svr_hif` synthesized to 238,315 cells in the flow before
+  this release's changes (246,665 before that). Its fetch stage now reads
+  each tracker's line and region from RAM wrappers instead of 128-way and
+  64-way muxes over the hazard table, but no flow synthesis of the unit
+  finished afterwards, so no new count is given. The hazard table's 384
+  42-bit comparators still dominate; comparing a short line signature
+  there, with the full line in RAM, is not done.
+  `svr_msch` was 215,216 cells; its select no longer keeps 560 stage-1
+  flops per queue, its age heads are looked up within each client's range
+  and small lanes keep a read address instead of the line, but no unit
+  synthesis finished afterwards, so no new count is given. Neither unit is
+  shrunk to what its storage explains.
 - Files over the style's size: `svr_mdc.sv` (about 1,350 lines),
   `svr_alloc_pool.sv`, `svr_msch_wrq.sv`, `svr_copy.sv`,
   `svr_tier_ring.sv`, `svr_alloc_stack.sv` are not split.
@@ -189,8 +243,20 @@ reason where it is known.
 - Two mutants are waived in `dv/mutants/mutants.tsv`, each equivalent by
   reasoning and not proved by eqy. Four rows left the table because their
   lines are gone after this release's changes.
-- `make model` was not rerun; the message model leaves out hotness,
-  multi-chunk layouts, host-write errors and region changes
-  (`doc/protocol_models.rst`).
-- `.ci/run` took CI_TIME on a clean clone on an 8-core machine, against the
-  ten minutes it aims at; a 2-core machine takes longer.
+- `make model` was rerun on a loaded machine and the full models of page
+  moves and of the descriptor pipeline gave no verdict within the
+  target's 300-second time-out, nor in a run of 30 minutes (4.87 million
+  and 1.22 million states explored);
+  the copies without the DR-2 fix and without the drain guard still find
+  their counterexamples. The state counts in the results table are from
+  the last run that finished, on the same model files. The message model
+  leaves out hotness, multi-chunk layouts, host-write errors and region
+  changes (`doc/protocol_models.rst`).
+- `make ci` takes longer than the ten minutes it aims at: 27 minutes on a
+  clean clone on an 8-core machine that was running a second `make ci` at
+  the same time (lint and test about 17 minutes, mutants about 9). The
+  top-level testbench and those of the descriptor cache, allocator, copy
+  engine, tiering unit, scheduler, host port and compressor run each test
+  from a process of its own, so no generated coroutine holds every test;
+  the register block's testbench is one test and spends most of its build
+  in Verilator itself. A 2-core machine takes longer.
