@@ -252,9 +252,9 @@ reason where it is known.
   the last run that finished, on the same model files. The message model
   leaves out hotness, multi-chunk layouts, host-write errors and region
   changes (`doc/protocol_models.rst`).
-- `make ci` takes longer than the ten minutes it aims at: 27 minutes on a
-  clean clone on an 8-core machine that was running a second `make ci` at
-  the same time (lint and test about 17 minutes, mutants about 9). The
+- `make ci` takes longer than the ten minutes it aims at. Two runs on
+  clean clones, side by side on one 8-core machine, took 27 and 40 minutes
+  (in the first, lint and test about 17 minutes and mutants about 9). The
   top-level testbench and those of the descriptor cache, allocator, copy
   engine, tiering unit, scheduler, host port and compressor run each test
   from a process of its own, so no generated coroutine holds every test;
