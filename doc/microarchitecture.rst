@@ -378,6 +378,27 @@ Fill data               16 x 512                        ``svr_ram_1r1w``
 Output FIFO             8 ``svr_mop_t``                 ``svr_fifo``
 ======================  ==============================  =====================================
 
+The unit is split into the modules of the following table.
+
+==================  ==========================================================
+Module              Contents
+==================  ==========================================================
+``svr_mdc``         top level, stage registers, free and output FIFOs
+``svr_mdc_issue``   S0 source choice, hold-off for output, update-buffer and
+                    free room, engine and internal turn
+``svr_mdc_tag``     tag RAM, state bits, pseudo-LRU, victim choice
+``svr_mdc_hit``     S2 compares and decision, hotness sampling counter
+``svr_mdc_data``    descriptor banks, layout words, update buffer
+``svr_mdc_mshr``    MSHRs, wait queues, fill data, replay engine
+``svr_mdc_wb``      write-back buffer, downstream request port
+``svr_mdc_int``     walk, page clear, poison and write-back error sources
+``svr_mdc_lock``    engine operation queues and page lock slots
+``svr_mdc_mod``     modify slot around ``svr_plc``, its frees, appends,
+                    promotion, repack and force requests
+``svr_plc``         placement decision
+``svr_mdc_pkg``     sizes, pipeline operation and hit-stage result types
+==================  ==========================================================
+
 5.1 Pipeline
 ------------
 

@@ -6,4 +6,7 @@ rtl/mdc/svr_mdc_mshr.sv
 rtl/mdc/svr_mdc_wb.sv
 rtl/mdc/svr_mdc_int.sv
 rtl/mdc/svr_mdc_lock.sv
+rtl/mdc/svr_mdc_issue.sv
+rtl/mdc/svr_mdc_hit.sv
+rtl/mdc/svr_mdc_mod.sv
 rtl/mdc/svr_mdc.sv

@@ -60,7 +60,7 @@ module svr_mdc
 
     // tiered pool
     /* verilator lint_off UNUSEDSIGNAL */  // pool bounds belong to svr_alloc
-    input  svr_pool_cfg_t                        csr_mdc_pool_i,
+    input  svr_pool_cfg_t                              csr_mdc_pool_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [NumPart-1:0]                alloc_mdc_frame_valid_i,
     input  logic          [NumPart-1:0][ChunkPtrW-1:0] alloc_mdc_frame_i,
@@ -71,15 +71,15 @@ module svr_mdc
     output svr_free_t                                  mdc_alloc_free_o,
 
     // svr_tier and svr_rpk
-    output logic                      mdc_tier_append_valid_o,
-    output svr_pgref_t                mdc_tier_append_o,
+    output logic                     mdc_tier_append_valid_o,
+    output svr_pgref_t               mdc_tier_append_o,
     input  logic       [NumPart-1:0] tier_mdc_append_ok_i,
-    output logic                      mdc_tier_promote_valid_o,
-    output svr_pgref_t                mdc_tier_promote_o,
+    output logic                     mdc_tier_promote_valid_o,
+    output svr_pgref_t               mdc_tier_promote_o,
     output logic       [NumPart-1:0] mdc_tier_force_o,
     input  logic       [NumPart-1:0] tier_mdc_lapfail_i,
-    output logic                      mdc_rpk_req_valid_o,
-    output svr_pgref_t                mdc_rpk_req_o,
+    output logic                     mdc_rpk_req_valid_o,
+    output svr_pgref_t               mdc_rpk_req_o,
     input  logic       [NumPart-1:0] rpk_mdc_capfail_i
 );
 
@@ -87,355 +87,241 @@ module svr_mdc
   // Declarations
   // ==========================================================================
   // issue
-  logic                                         int_valid;
-  mdc_req_t                                     int_req;
-  logic                                         int_take;
-  mdc_ires_t                                    int_res;
-  logic                                         rp_valid;
-  mdc_req_t                                     rp_req;
-  logic                                         rp_take;
-  logic                                         host_take;
-  logic                                         issue;
-  mdc_req_t                                     host_req;
-  mdc_req_t                                     s0_req;
-  logic                                         int_turn_q;
-  logic                                         run_q;
-  logic                                         tag_busy;
-  logic                                         credit_ok;
-  logic                                         room_ok;
-  logic      [     MdcUpdW:0]                   avail;
-  logic      [     MdcUpdW:0]                   alloc_inflight;
-  logic      [MdcOutCntW-1:0]                   out_count;
-  logic      [MdcOutCntW-1:0]                   inflight;
+  logic                                           int_valid;
+  mdc_req_t                                       int_req;
+  logic                                           int_take;
+  mdc_ires_t                                      int_res;
+  logic                                           rp_valid;
+  mdc_req_t                                       rp_req;
+  logic                                           rp_take;
+  logic                                           issue;
+  mdc_req_t                                       s0_req;
+  logic                                           run_q;
+  logic                                           tag_busy;
+  /* verilator lint_off UNUSEDSIGNAL */  // observed by the testbench
+  logic                                           room_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [      MdcUpdW:0]                   avail;
+  logic       [ MdcOutCntW-1:0]                   out_count;
 
   // stages
-  logic                                         s1_valid_q;
-  mdc_req_t                                     s1_req_q;
-  logic                                         s2_valid_q;
-  mdc_req_t                                     s2_req_q;
-  logic                                         s3_valid_q;
-  mdc_req_t                                     s3_req_q;
-  mdc_act_t                                     s3_act_q;
-  logic                                         s4_valid_q;
-  mdc_req_t                                     s4_req_q;
-  mdc_act_t                                     s4_act_q;
-  logic                                         m_valid_q;
+  logic                                           s1_valid_q;
+  mdc_req_t                                       s1_req_q;
+  logic                                           s2_valid_q;
+  mdc_req_t                                       s2_req_q;
+  logic                                           s3_valid_q;
+  mdc_req_t                                       s3_req_q;
+  mdc_act_t                                       s3_act_q;
+  logic                                           s4_valid_q;
+  mdc_req_t                                       s4_req_q;
+  mdc_act_t                                       s4_act_q;
+  logic                                           m_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the modify slot needs only part of the op
-  mdc_req_t                                     m_req_q;
-  mdc_act_t                                     m_act_q;
+  mdc_req_t                                       m_req_q;
+  mdc_act_t                                       m_act_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                         s3_held;
-  logic                                         s4_held;
+  logic                                           s3_held;
+  logic                                           s4_held;
   /* verilator lint_off UNUSEDSIGNAL */  // a modify-slot write counts whether it holds or not
-  logic                                         m_held;
+  logic                                           m_held;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // hit stage
   /* verilator lint_off UNUSEDSIGNAL */  // address fields belong to svr_ldec
-  svr_lop_t                                     lop;
+  svr_lop_t                                       lop;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [   MdcSetW-1:0]                   s1_set;
-  logic      [   MdcSetW-1:0]                   set;
-  logic      [   MdcTagW-1:0]                   tag;
-  logic      [   MdcWays-1:0][     MdcTagW-1:0] way_tag;
-  logic      [   MdcWays-1:0]                   way_valid;
-  logic      [   MdcWays-1:0]                   way_pend;
-  logic      [   MdcWays-1:0]                   way_dirty;
-  logic      [   MdcWays-1:0]                   way_pin;
-  logic                                         victim_ok;
-  logic      [   MdcWayW-1:0]                   victim_way;
-  logic      [   MdcWays-1:0]                   hit_vec;
-  logic                                         hit;
-  logic                                         hit_pend;
-  logic      [   MdcWayW-1:0]                   hit_way;
-  logic      [   MdcWays-1:0]                   walk_cand;
-  logic                                         walk_any;
-  logic      [   MdcWayW-1:0]                   walk_way;
-  logic                                         walk_inval;
-  logic      [  MemLineW-1:0]                   walk_lo;
-  logic      [  MemLineW-1:0]                   walk_hi;
-  logic      [   MdcWays-1:0]                   walk_mask;
-  logic                                         managed_host;
-  logic                                         is_write;
-  logic                                         quota_ok;
-  logic      [   NumMshr-1:0]                   msh_match;
-  logic      [     MshrW-1:0]                   msh_sel;
-  logic                                         queue_full;
-  mdc_act_t                                     act;
-  logic                                         nack;
-  logic                                         s2_keep;
+  logic       [    MdcSetW-1:0]                   s1_set;
+  logic       [    MdcSetW-1:0]                   set;
+  logic       [    MdcTagW-1:0]                   tag;
+  logic       [    MdcWays-1:0][     MdcTagW-1:0] way_tag;
+  logic       [    MdcWays-1:0]                   way_valid;
+  logic       [    MdcWays-1:0]                   way_pend;
+  logic       [    MdcWays-1:0]                   way_dirty;
+  logic       [    MdcWays-1:0]                   way_pin;
+  logic                                           victim_ok;
+  logic       [    MdcWayW-1:0]                   victim_way;
+  /* verilator lint_off UNUSEDSIGNAL */  // compare results for the checker and traces
+  logic       [    MdcWays-1:0]                   hit_vec;
+  logic                                           hit;
+  logic                                           hit_pend;
+  logic       [    MdcWayW-1:0]                   hit_way;
+  logic                                           nack;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           walk_inval;
+  logic       [   MemLineW-1:0]                   walk_lo;
+  logic       [   MemLineW-1:0]                   walk_hi;
+  logic       [    MdcWays-1:0]                   walk_mask;
+  logic       [    MdcWays-1:0]                   lock_pin;
+  mdc_act_t                                       act;
+  logic                                           s2_keep;
 
   // tag and state updates
-  logic                                         t_alloc;
-  logic                                         t_touch;
-  logic                                         t_upd;
-  logic      [   MdcWayW-1:0]                   t_way;
-  logic                                         t_set_valid;
-  logic                                         t_clr_valid;
-  logic                                         t_set_pend;
-  logic                                         t_clr_pend;
-  logic                                         t_set_dirty;
-  logic                                         t_clr_dirty;
-  logic                                         t_set_pin;
-  logic                                         t_clr_pin;
+  logic                                           t_alloc;
+  logic                                           t_touch;
+  logic                                           t_upd;
+  logic       [    MdcWayW-1:0]                   t_way;
+  logic                                           t_set_valid;
+  logic                                           t_clr_valid;
+  logic                                           t_set_pend;
+  logic                                           t_clr_pend;
+  logic                                           t_set_dirty;
+  logic                                           t_clr_dirty;
+  logic                                           t_set_pin;
+  logic                                           t_clr_pin;
 
   // MSHRs
-  logic      [   NumMshr-1:0]                   mshr_valid;
-  logic      [   NumMshr-1:0][     MdcIdxW-1:0] mshr_idx;
-  logic      [   NumMshr-1:0][MdcQueuePtrW-1:0] mshr_count;
-  logic      [   NumPart-1:0][         MshrW:0] part_count;
-  logic                                         mshr_free_any;
-  logic      [     MshrW-1:0]                   mshr_free_idx;
-  logic      [   NumMshr-1:0]                   mshr_wb;
-  logic      [   NumMshr-1:0][      MdcWbW-1:0] mshr_wb_idx;
-  logic                                         m_alloc;
-  logic                                         m_alloc_wb;
-  logic      [    MdcWbW-1:0]                   m_alloc_wb_idx;
-  logic                                         m_append;
-  logic      [     MshrW-1:0]                   m_append_mshr;
-  logic                                         m_deq;
-  logic                                         m_rel;
-  logic                                         fill_valid;
-  logic      [     MshrW-1:0]                   fill_mshr;
-  logic      [  MemLineW-1:0]                   fill_line;
-  logic      [     PartW-1:0]                   fill_part;
-  logic                                         fill_ack;
-  logic                                         inst_read_mshr;
-  svr_desc_t                                    inst_desc_mshr;
+  logic       [    NumMshr-1:0]                   mshr_valid;
+  logic       [    NumMshr-1:0][     MdcIdxW-1:0] mshr_idx;
+  logic       [    NumMshr-1:0][MdcQueuePtrW-1:0] mshr_count;
+  logic       [    NumPart-1:0][         MshrW:0] part_count;
+  logic                                           mshr_free_any;
+  logic       [      MshrW-1:0]                   mshr_free_idx;
+  logic       [    NumMshr-1:0]                   mshr_wb;
+  logic       [    NumMshr-1:0][      MdcWbW-1:0] mshr_wb_idx;
+  logic                                           m_alloc;
+  logic                                           m_alloc_wb;
+  logic       [     MdcWbW-1:0]                   m_alloc_wb_idx;
+  logic                                           m_append;
+  logic       [      MshrW-1:0]                   m_append_mshr;
+  logic                                           m_deq;
+  logic                                           m_rel;
+  logic                                           fill_valid;
+  logic       [      MshrW-1:0]                   fill_mshr;
+  logic       [   MemLineW-1:0]                   fill_line;
+  logic       [      PartW-1:0]                   fill_part;
+  logic                                           fill_ack;
+  logic                                           inst_read_mshr;
+  svr_desc_t                                      inst_desc_mshr;
 
   // write-back buffer
-  logic                                         wb_free_any;
-  logic      [    MdcWbW-1:0]                   wb_free_idx;
-  logic                                         w_alloc;
-  logic      [  MemLineW-1:0]                   w_alloc_line;
-  logic                                         w_alloc_walk;
-  logic                                         wb_look_hit;
-  logic      [    MdcWbW-1:0]                   wb_look_idx;
-  logic                                         w_take;
-  logic      [    MdcWbW-1:0]                   w_take_idx;
-  logic                                         inst_read_wb;
-  svr_desc_t                                    inst_desc_wb;
-  logic                                         wb_err_valid;
-  logic      [    MdcWbW-1:0]                   wb_err_idx;
-  logic      [  MemLineW-1:0]                   wb_err_line;
-  logic                                         wb_err_ack;
-  logic                                         wb_err_logged;
-  logic      [    MdcWbW-1:0]                   wb_err_ack_idx;
-  logic                                         wb_walk_busy;
+  logic                                           wb_free_any;
+  logic       [     MdcWbW-1:0]                   wb_free_idx;
+  logic                                           w_alloc;
+  logic       [   MemLineW-1:0]                   w_alloc_line;
+  logic                                           w_alloc_walk;
+  logic                                           wb_look_hit;
+  logic       [     MdcWbW-1:0]                   wb_look_idx;
+  logic                                           w_take;
+  logic       [     MdcWbW-1:0]                   w_take_idx;
+  logic                                           inst_read_wb;
+  svr_desc_t                                      inst_desc_wb;
+  logic                                           wb_err_valid;
+  logic       [     MdcWbW-1:0]                   wb_err_idx;
+  logic       [   MemLineW-1:0]                   wb_err_line;
+  logic                                           wb_err_ack;
+  logic                                           wb_err_logged;
+  logic       [     MdcWbW-1:0]                   wb_err_ack_idx;
+  logic                                           wb_walk_busy;
 
   // modify slot and output
-  svr_desc_t                                    m_desc;
-  svr_desc_t                                    m_new_desc;
-  svr_desc_t                                    m_inst_desc;
-  logic                                         m_wr;
-  svr_mop_t                                     m_mop;
-  logic                                         out_push;
+  svr_desc_t                                      m_desc;
+  mdc_lay_t                                       m_lay;
+  svr_desc_t                                      m_new_desc;
+  mdc_lay_t                                       m_new_lay;
+  logic                                           m_wr;
+  mdc_lay_t                                       inst_lay_mshr;
+  mdc_lay_t                                       inst_lay_wb;
+  logic                                           m_eng;
+  logic                                           m_nack;
+  svr_nack_e                                      m_nack_cause;
+  logic                                           plc_dirty;
+  logic                                           out_push;
+  svr_mop_t                                       m_out_mop;
   /* verilator lint_off UNUSEDSIGNAL */  // issue credits keep the FIFO from filling
-  logic                                         out_room;
+  logic                                           out_room;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // engines and lock slots
-  logic      [    NumEng-1:0]                   eng_want;
-  mdc_req_t  [    NumEng-1:0]                   eng_req;
-  logic      [    NumEng-1:0]                   eng_frees;
-  logic      [    NumEng-1:0]                   eng_take;
-  logic                                         eng_res_valid;
-  logic                                         eng_res_retry;
-  logic                                         pin_set;
-  logic      [    NumEng-1:0]                   pin_valid;
-  logic      [    NumEng-1:0][     MdcIdxW-1:0] pin_idx;
-  logic      [   MdcWays-1:0]                   lock_pin;
-  logic                                         lk_locked;
-  logic                                         lk_hold;
-  logic                                         lk_rsp_valid;
-  svr_ersp_t                                    lk_rsp;
-  logic                                         lk_change;
-  svr_desc_t                                    lk_desc;
-  mdc_lay_t                                     lk_lay;
-  logic                                         lk_out;
-  logic                                         lk_free;
-  svr_free_t                                    lk_free_data;
-  logic                                         lk_append;
-  svr_pgref_t                                   lk_append_pg;
-  logic                                         lk_wake;
-  logic                                         mshr_wake;
-  logic                                         rsp_valid_q;
-  svr_ersp_t                                    rsp_q;
-  logic                                         lk_wake_q;
-
-  // other sources and their turn
-  logic                                         oth_valid;
-  logic                                         oth_take;
-  logic      [           1:0]                   oth_pick;
-  logic      [           1:0]                   oth_ptr_q;
-  mdc_req_t                                     oth_req;
-  logic      [           2:0]                   oth_ok;
-  logic                                         rp_ok;
-  logic                                         int_frees;
-  logic                                         base_ok;
+  logic       [     NumEng-1:0]                   eng_want;
+  mdc_req_t   [     NumEng-1:0]                   eng_req;
+  logic       [     NumEng-1:0]                   eng_frees;
+  logic       [     NumEng-1:0]                   eng_take;
+  logic                                           eng_res_valid;
+  logic                                           eng_res_retry;
+  logic                                           pin_set;
+  logic       [     NumEng-1:0]                   pin_valid;
+  logic       [     NumEng-1:0][     MdcIdxW-1:0] pin_idx;
+  logic                                           lk_locked;
+  logic                                           lk_hold;
+  logic                                           lk_rsp_valid;
+  svr_ersp_t                                      lk_rsp;
+  logic                                           lk_change;
+  svr_desc_t                                      lk_desc;
+  mdc_lay_t                                       lk_lay;
+  logic                                           lk_out;
+  logic                                           lk_free;
+  svr_free_t                                      lk_free_data;
+  logic                                           lk_append;
+  svr_pgref_t                                     lk_append_pg;
+  logic                                           lk_wake;
+  logic                                           mshr_wake;
+  logic                                           rsp_valid_q;
+  svr_ersp_t                                      rsp_q;
+  logic                                           lk_wake_q;
 
   // frees to svr_alloc
-  logic      [MdcFreeCntW-1:0]                  free_count;
-  logic      [MdcFreeCntW-1:0]                  free_inflight;
-  logic                                         free_room;
-  logic                                         free_push;
-  svr_free_t                                    free_in;
-  logic                                         free_clear_in;
-  logic                                         free_pop_clear;
+  logic       [MdcFreeCntW-1:0]                   free_count;
+  logic                                           free_push;
+  svr_free_t                                      free_in;
+  logic                                           free_clear_in;
+  logic                                           free_pop_clear;
   /* verilator lint_off UNUSEDSIGNAL */  // issue reserves the room
-  logic                                         free_in_ready;
+  logic                                           free_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                         clear_applied;
-
-  // modify slot extras
-  mdc_lay_t                                     m_lay;
-  mdc_lay_t                                     m_new_lay;
-  mdc_lay_t                                     m_inst_lay;
-  mdc_lay_t                                     inst_lay_mshr;
-  mdc_lay_t                                     inst_lay_wb;
-  mdc_lay_t                                     plc_lay;
-  logic                                         m_eng;
-  logic                                         m_change;
-  logic                                         m_nack;
-  svr_nack_e                                    m_nack_cause;
-  logic                                         plc_change;
-  logic                                         plc_nack;
-  svr_nack_e                                    plc_nack_cause;
-  logic                                         plc_take;
-  logic                                         plc_append;
-  logic                                         plc_promote;
-  logic                                         plc_repack;
-  logic                                         plc_force;
-  logic                                         plc_force_own;
-  logic                                         plc_dirty;
-  svr_mop_t                                     m_out_mop;
-  svr_desc_t                                    m_clear_desc;
-  mdc_lay_t                                     m_clear_lay;
-  svr_free_t                                    m_clear_free;
-  logic                                         m_clear_frees;
-  logic                                         promote_valid_q;
-  svr_pgref_t                                   promote_q;
-  logic                                         rpk_valid_q;
-  svr_pgref_t                                   rpk_q;
-  logic      [   NumPart-1:0]                   force_q;
-  logic      [   NumPart-1:0]                   frame_wait_q;
-  logic                                         rpk_end;
-  logic                                         rpk_no_frame;
-
-  // hotness sampling
-  logic      [   SampleW-1:0]                   sample_cnt_q;
-  logic      [   SampleW-1:0]                   sample_mask;
-  logic                                         sample_hit;
-  logic                                         tiered_host;
+  logic                                           m_clear_frees;
+  logic                                           clear_applied;
 
   // error log and NACK
-  logic                                         log_valid;
-  svr_err_t                                     log_err;
-  logic                                         err_valid_q;
-  svr_err_t                                     err_q;
-  logic                                         nack_valid_q;
-  svr_nack_t                                    nack_q;
-
-  /* verilator lint_off UNUSEDSIGNAL */  // only the kind and op are looked at
-  function automatic logic may_free(input mdc_req_t req);
-    return (req.kind == KindClear && req.tiered) ||
-           (req.kind == KindEng && req.cop.lop.op == LopAge);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           log_valid;
+  svr_err_t                                       log_err;
+  logic                                           err_valid_q;
+  svr_err_t                                       err_q;
+  logic                                           nack_valid_q;
+  svr_nack_t                                      nack_q;
 
   // ==========================================================================
   // Issue
   // ==========================================================================
-  // Every source is held off while the output FIFO could not take all the
-  // operations in flight, or while the update buffer could not take one more
-  // new descriptor, so the stages behind issue never stall.
-  always_comb begin
-    host_req      = '0;
-    host_req.kind = KindHost;
-    host_req.cop  = lcmp_mdc_op_i;
-  end
-
-  assign inflight = MdcOutCntW'(s1_valid_q) + MdcOutCntW'(s2_valid_q) +
-                    MdcOutCntW'(s3_valid_q) + MdcOutCntW'(s4_valid_q) + MdcOutCntW'(m_valid_q);
-  assign credit_ok = out_count + inflight < MdcOutCntW'(MdcOutDepth);
-
-  // Every operation in S1 or S2 may still take or hold an entry, a write
-  // behind S2 takes one unless it holds its own, and one is kept for the
-  // operation being issued.
-  assign alloc_inflight = (MdcUpdW + 1)'(s1_valid_q) + (MdcUpdW + 1)'(s2_valid_q) +
-                          (MdcUpdW + 1)'(s3_valid_q && s3_act_q.wr && !s3_held) +
-                          (MdcUpdW + 1)'(s4_valid_q && s4_act_q.wr && !s4_held) +
-                          (MdcUpdW + 1)'(m_valid_q && m_act_q.wr);
-  assign room_ok = avail > alloc_inflight;
-
-  // An operation that may free storage is issued only with room for its
-  // free, counting those between issue and the modify slot.
-  assign free_inflight = MdcFreeCntW'(s1_valid_q && may_free(s1_req_q)) +
-                         MdcFreeCntW'(s2_valid_q && may_free(s2_req_q)) +
-                         MdcFreeCntW'(s3_valid_q && may_free(s3_req_q)) +
-                         MdcFreeCntW'(s4_valid_q && may_free(s4_req_q)) +
-                         MdcFreeCntW'(m_valid_q && may_free(m_req_q));
-  assign free_room = free_count + free_inflight < MdcFreeCntW'(MdcFreeDepth);
-
-  assign base_ok   = run_q && !tag_busy && credit_ok && room_ok;
-  assign rp_ok     = !may_free(rp_req) || free_room;
-  assign int_frees = may_free(int_req);
-  assign oth_ok[0] = eng_want[0] && (!eng_frees[0] || free_room);
-  assign oth_ok[1] = eng_want[1] && (!eng_frees[1] || free_room);
-  assign oth_ok[2] = int_valid && (!int_frees || free_room);
-  assign oth_valid = |oth_ok;
-
-  // engines and internal sources in turn, from the one after the last taken
-  always_comb begin
-    oth_pick = oth_ptr_q;
-    for (int k = 2; k >= 0; k--) begin
-      logic [2:0] c;
-      c = 3'(oth_ptr_q) + 3'(unsigned'(k));
-      c = c >= 3'd3 ? c - 3'd3 : c;
-      if (oth_ok[c[1:0]]) begin
-        oth_pick = c[1:0];
-      end
-    end
-  end
-
-  assign oth_req = oth_pick == 2'd2 ? int_req : eng_req[oth_pick[0]];
-
-  assign rp_take  = base_ok && rp_valid && rp_ok;
-  assign oth_take = base_ok && !rp_valid && oth_valid && (int_turn_q || !lcmp_mdc_valid_i);
-  assign int_take = oth_take && oth_pick == 2'd2;
-  assign eng_take[0] = oth_take && oth_pick == 2'd0;
-  assign eng_take[1] = oth_take && oth_pick == 2'd1;
-  assign lcmp_mdc_ready_o = base_ok && !rp_valid && !(oth_valid && int_turn_q);
-  assign host_take = lcmp_mdc_valid_i && lcmp_mdc_ready_o;
-  assign issue = rp_take || oth_take || host_take;
-  assign s0_req = rp_take ? rp_req : oth_take ? oth_req : host_req;
-
-  // Ready outputs stay low until the first cycle after reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      run_q <= 1'b0;
-    end else begin
-      run_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      int_turn_q <= 1'b0;
-    end else if (host_take) begin
-      int_turn_q <= 1'b1;
-    end else if (oth_take) begin
-      int_turn_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      oth_ptr_q <= '0;
-    end else if (oth_take) begin
-      oth_ptr_q <= oth_pick == 2'd2 ? 2'd0 : oth_pick + 1'b1;
-    end
-  end
+  svr_mdc_issue u_issue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lcmp_mdc_valid_i(lcmp_mdc_valid_i),
+      .lcmp_mdc_ready_o(lcmp_mdc_ready_o),
+      .lcmp_mdc_op_i   (lcmp_mdc_op_i),
+      .rp_valid_i      (rp_valid),
+      .rp_req_i        (rp_req),
+      .rp_take_o       (rp_take),
+      .eng_want_i      (eng_want),
+      .eng_req_i       (eng_req),
+      .eng_frees_i     (eng_frees),
+      .eng_take_o      (eng_take),
+      .int_valid_i     (int_valid),
+      .int_req_i       (int_req),
+      .int_take_o      (int_take),
+      .s1_valid_i      (s1_valid_q),
+      .s1_req_i        (s1_req_q),
+      .s2_valid_i      (s2_valid_q),
+      .s2_req_i        (s2_req_q),
+      .s3_valid_i      (s3_valid_q),
+      .s3_req_i        (s3_req_q),
+      .s3_act_i        (s3_act_q),
+      .s4_valid_i      (s4_valid_q),
+      .s4_req_i        (s4_req_q),
+      .s4_act_i        (s4_act_q),
+      .m_valid_i       (m_valid_q),
+      .m_req_i         (m_req_q),
+      .m_act_i         (m_act_q),
+      .s3_held_i       (s3_held),
+      .s4_held_i       (s4_held),
+      .tag_busy_i      (tag_busy),
+      .avail_i         (avail),
+      .out_count_i     (out_count),
+      .free_count_i    (free_count),
+      .run_o           (run_q),
+      .room_ok_o       (room_ok),
+      .issue_o         (issue),
+      .s0_req_o        (s0_req)
+  );
 
   // ==========================================================================
   // Tags and state
@@ -446,428 +332,113 @@ module svr_mdc
   assign tag    = lop.desc_line[MemLineW-1:MdcSetW];
 
   svr_mdc_tag u_tag (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .s0_read_i   (issue),
-      .s0_set_i    (s0_req.cop.lop.desc_line[MdcSetW-1:0]),
-      .tag_busy_o  (tag_busy),
-      .s1_set_i    (s1_set),
-      .s2_set_i    (set),
-      .s2_tag_o    (way_tag),
-      .s2_valid_o  (way_valid),
-      .s2_pend_o   (way_pend),
-      .s2_dirty_o  (way_dirty),
-      .s2_pin_o    (way_pin),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .s0_read_i    (issue),
+      .s0_set_i     (s0_req.cop.lop.desc_line[MdcSetW-1:0]),
+      .tag_busy_o   (tag_busy),
+      .s1_set_i     (s1_set),
+      .s2_set_i     (set),
+      .s2_tag_o     (way_tag),
+      .s2_valid_o   (way_valid),
+      .s2_pend_o    (way_pend),
+      .s2_dirty_o   (way_dirty),
+      .s2_pin_o     (way_pin),
       .s2_lock_pin_i(lock_pin),
-      .victim_ok_o (victim_ok),
-      .victim_way_o(victim_way),
-      .alloc_i     (t_alloc),
-      .alloc_tag_i (tag),
-      .alloc_way_i (victim_way),
-      .touch_i     (t_touch),
-      .upd_i       (t_upd),
-      .upd_way_i   (t_way),
-      .set_valid_i (t_set_valid),
-      .clr_valid_i (t_clr_valid),
-      .set_pend_i  (t_set_pend),
-      .clr_pend_i  (t_clr_pend),
-      .set_dirty_i (t_set_dirty),
-      .clr_dirty_i (t_clr_dirty),
-      .set_pin_i   (t_set_pin),
-      .clr_pin_i   (t_clr_pin)
+      .victim_ok_o  (victim_ok),
+      .victim_way_o (victim_way),
+      .alloc_i      (t_alloc),
+      .alloc_tag_i  (tag),
+      .alloc_way_i  (victim_way),
+      .touch_i      (t_touch),
+      .upd_i        (t_upd),
+      .upd_way_i    (t_way),
+      .set_valid_i  (t_set_valid),
+      .clr_valid_i  (t_clr_valid),
+      .set_pend_i   (t_set_pend),
+      .clr_pend_i   (t_clr_pend),
+      .set_dirty_i  (t_set_dirty),
+      .clr_dirty_i  (t_clr_dirty),
+      .set_pin_i    (t_set_pin),
+      .clr_pin_i    (t_clr_pin)
   );
 
   // ==========================================================================
-  // Hit stage compares
+  // Hit stage
   // ==========================================================================
-  always_comb begin
-    for (int unsigned w = 0; w < MdcWays; w++) begin
-      hit_vec[w] = way_tag[w] == tag && (way_valid[w] || way_pend[w]);
-    end
-  end
-
-  always_comb begin
-    hit_way = '0;
-    for (int w = int'(MdcWays) - 1; w >= 0; w--) begin
-      if (hit_vec[w]) begin
-        hit_way = MdcWayW'(unsigned'(w));
-      end
-    end
-  end
-
-  assign hit      = |hit_vec;
-  assign hit_pend = |(hit_vec & way_pend);
-
-  always_comb begin
-    msh_sel = '0;
-    for (int m = int'(NumMshr) - 1; m >= 0; m--) begin
-      msh_match[m] = mshr_valid[m] && mshr_idx[m] == {set, hit_way};
-      if (msh_match[m]) begin
-        msh_sel = MshrW'(unsigned'(m));
-      end
-    end
-  end
-
-  assign queue_full = mshr_count[msh_sel] == MdcQueuePtrW'(MdcQueueNum);
-  assign quota_ok = part_count[lop.part] < csr_mdc_part_i[lop.part].mshr_max;
-  assign is_write = lop.op == LopWrite;
-  assign managed_host = (lop.mode == ModeCip || lop.mode == ModeTiered) &&
-                        (lop.op == LopRead || lop.op == LopWrite || lop.op == LopMerge);
-  assign tiered_host = s2_req_q.kind == KindHost && lop.mode == ModeTiered && managed_host;
-
-  // ways of this set pinned by a page lock
-  always_comb begin
-    lock_pin = '0;
-    for (int unsigned g = 0; g < NumEng; g++) begin
-      if (pin_valid[g] && pin_idx[g][MdcIdxW-1:MdcWayW] == set) begin
-        lock_pin[pin_idx[g][MdcWayW-1:0]] = 1'b1;
-      end
-    end
-  end
-
-  // A locked way is written back by a walk but never invalidated
-  always_comb begin
-    walk_way = '0;
-    for (int w = int'(MdcWays) - 1; w >= 0; w--) begin
-      logic [MemLineW-1:0] way_line;
-      way_line = {way_tag[w], set};
-      walk_cand[w] = walk_mask[w] && way_valid[w] && !way_pend[w] && !way_pin[w] &&
-                     way_line >= walk_lo && way_line <= walk_hi &&
-                     (way_dirty[w] || (walk_inval && !lock_pin[w]));
-      if (walk_cand[w]) begin
-        walk_way = MdcWayW'(unsigned'(w));
-      end
-    end
-  end
-
-  assign walk_any = |walk_cand;
-
-  // One tiered host access in 2^sample is counted for hotness
-  always_comb begin
-    sample_mask = '0;
-    for (int unsigned b = 0; b < SampleW; b++) begin
-      sample_mask[b] = b < 32'(csr_mdc_pool_i.sample);
-    end
-  end
-
-  assign sample_hit = (sample_cnt_q & sample_mask) == '0;
-
-  // ==========================================================================
-  // Hit stage decision
-  // ==========================================================================
-  always_comb begin
-    logic evict_wb;
-    logic need_mshr;
-    logic res_ok;
-    logic stuck;
-    logic eng_op;
-    logic eng_wr;
-    logic [MshrW-1:0] own;
-
-    act = '0;
-    act.modify = ModPlc;
-    act.idx = {set, hit_way};
-    nack = 1'b0;
-    int_res = '0;
-    eng_res_valid = 1'b0;
-    eng_res_retry = 1'b0;
-    pin_set = 1'b0;
-    t_alloc = 1'b0;
-    t_touch = 1'b0;
-    t_upd = 1'b0;
-    t_way = hit_way;
-    t_set_valid = 1'b0;
-    t_clr_valid = 1'b0;
-    t_set_pend = 1'b0;
-    t_clr_pend = 1'b0;
-    t_set_dirty = 1'b0;
-    t_clr_dirty = 1'b0;
-    t_set_pin = 1'b0;
-    t_clr_pin = 1'b0;
-    m_alloc = 1'b0;
-    m_alloc_wb = 1'b0;
-    m_alloc_wb_idx = wb_look_idx;
-    m_append = 1'b0;
-    m_append_mshr = msh_sel;
-    m_deq = 1'b0;
-    m_rel = 1'b0;
-    w_alloc = 1'b0;
-    w_alloc_line = {way_tag[victim_way], set};
-    w_alloc_walk = 1'b0;
-    w_take = 1'b0;
-    w_take_idx = wb_look_idx;
-    log_valid = 1'b0;
-    log_err = '0;
-    log_err.addr = HostAddrW'(mem_line_addr(lop.desc_line));
-    log_err.part = lop.part;
-    log_err.region = lop.region;
-    unique case (s2_req_q.kind)
-      KindPoison: log_err.code = ErrHostWr;
-      KindWbErr: log_err.code = ErrDescWb;
-      KindClear: log_err.code = ErrCmd;
-      KindInstall, KindHost, KindWalk, KindEng: log_err.code = ErrDescFill;
-      default: log_err.code = ErrDescFill;
-    endcase
-    own = s2_req_q.mshr;
-    eng_op = s2_req_q.kind == KindEng;
-    // commits, sweep look-ups and poisoning aborts may change the descriptor
-    eng_wr = eng_op && (lop.op == LopCommit || lop.op == LopAge ||
-                        (lop.op == LopAbort && s2_req_q.poison));
-    evict_wb = way_valid[victim_way] && way_dirty[victim_way];
-    need_mshr = !(s2_req_q.kind == KindClear && !s2_req_q.tiered);
-    res_ok         = victim_ok && (!evict_wb || wb_free_any) &&
-                     (!need_mshr || (mshr_free_any &&
-                                     (s2_req_q.kind != KindHost || quota_ok)));
-    // every way pinned for a write-back error: only a page clear frees one
-    stuck = &way_pin;
-
-    if (!s2_valid_q) begin
-      // bubble
-    end else if (s2_req_q.kind == KindInstall) begin
-      act.idx = mshr_idx[own];
-      t_way   = mshr_idx[own][MdcWayW-1:0];
-      if (mshr_count[own] == '0) begin
-        m_rel       = 1'b1;
-        t_upd       = 1'b1;
-        t_clr_pend  = 1'b1;
-        t_set_valid = !s2_req_q.fail;
-      end
-      if (s2_req_q.fail) begin
-        log_valid = 1'b1;
-      end else begin
-        act.look        = 1'b1;
-        act.wr          = 1'b1;
-        act.modify      = ModInstall;
-        act.inst_wb     = mshr_wb[own];
-        act.inst_wb_idx = mshr_wb_idx[own];
-        t_touch         = 1'b1;
-      end
-    end else if (s2_req_q.replay) begin
-      act.idx = mshr_idx[own];
-      t_way   = mshr_idx[own][MdcWayW-1:0];
-      m_deq   = 1'b1;
-      if (mshr_count[own] == MdcQueuePtrW'(1'b1)) begin
-        m_rel       = 1'b1;
-        t_upd       = 1'b1;
-        t_clr_pend  = 1'b1;
-        t_set_valid = !s2_req_q.fail;
-      end
-      act.out = s2_req_q.kind == KindHost || eng_op;
-      if (!s2_req_q.fail) begin
-        act.look   = 1'b1;
-        act.need   = 1'b1;
-        act.sample = tiered_host && sample_hit;
-        if (is_write || act.sample || eng_wr) begin
-          act.wr      = 1'b1;
-          t_upd       = 1'b1;
-          t_set_dirty = 1'b1;
-        end
-        pin_set = eng_op && lop.op == LopLock;
-      end
-    end else if (s2_req_q.kind == KindWalk) begin
-      int_res.valid = 1'b1;
-      if (walk_any) begin
-        int_res.left = walk_cand & ~(MdcWays'(1) << walk_way);
-        int_res.more = |int_res.left;
-        t_way        = walk_way;
-        act.idx      = {set, walk_way};
-        if (way_dirty[walk_way] && !wb_free_any) begin
-          int_res.retry = 1'b1;
-          int_res.more  = 1'b1;
-        end else begin
-          t_upd       = 1'b1;
-          t_clr_valid = walk_inval && !lock_pin[walk_way];
-          if (way_dirty[walk_way]) begin
-            w_alloc      = 1'b1;
-            w_alloc_line = {way_tag[walk_way], set};
-            w_alloc_walk = 1'b1;
-            t_clr_dirty  = 1'b1;
-            act.wb_push  = 1'b1;
-            act.wb_idx   = wb_free_idx;
-            act.look     = 1'b1;
-            act.need     = 1'b1;
-          end
-        end
-      end
-    end else if ((s2_req_q.kind == KindHost && !managed_host) ||
-                 (s2_req_q.kind == KindPoison && lop.mode != ModeCip)) begin
-      // bypass, and write errors outside managed space
-      act.out       = s2_req_q.kind == KindHost;
-      int_res.valid = s2_req_q.kind == KindPoison;
-      log_valid     = s2_req_q.kind == KindPoison;
-    end else if (hit && !hit_pend) begin
-      t_touch = 1'b1;
-      unique case (s2_req_q.kind)
-        KindHost: begin
-          act.out    = 1'b1;
-          act.look   = 1'b1;
-          act.need   = 1'b1;
-          act.sample = tiered_host && sample_hit;
-          if (is_write || act.sample) begin
-            act.wr      = 1'b1;
-            t_upd       = 1'b1;
-            t_set_dirty = 1'b1;
-          end
-        end
-        KindEng: begin
-          act.out       = lop.op == LopCopyRd || lop.op == LopCommit;
-          act.look      = 1'b1;
-          act.need      = 1'b1;
-          act.wr        = eng_wr;
-          t_upd         = eng_wr;
-          t_set_dirty   = eng_wr;
-          pin_set       = lop.op == LopLock;
-          eng_res_valid = s2_req_q.block;
-        end
-        KindPoison: begin
-          act.look      = 1'b1;
-          act.need      = 1'b1;
-          act.wr        = 1'b1;
-          act.modify    = ModPoison;
-          t_upd         = 1'b1;
-          t_set_dirty   = 1'b1;
-          int_res.valid = 1'b1;
-          log_valid     = 1'b1;
-        end
-        KindClear: begin
-          if (lock_pin[hit_way]) begin
-            // a clear of a page under a move waits for its commit or abort
-            int_res.valid = 1'b1;
-            int_res.retry = 1'b1;
-          end else begin
-            act.look       = 1'b1;
-            act.need       = s2_req_q.tiered;
-            act.wr         = 1'b1;
-            act.modify     = ModClear;
-            act.clear_done = 1'b1;
-            t_upd          = 1'b1;
-            t_set_dirty    = 1'b1;
-            t_clr_pin      = 1'b1;
-            int_res.valid  = 1'b1;
-          end
-        end
-        KindWbErr, KindWalk, KindInstall: begin
-          t_upd         = 1'b1;
-          t_set_pin     = 1'b1;
-          t_set_dirty   = 1'b1;
-          int_res.valid = 1'b1;
-          log_valid     = 1'b1;
-        end
-        default: begin
-        end
-      endcase
-    end else if (hit) begin
-      // secondary miss
-      unique case (s2_req_q.kind)
-        KindHost: begin
-          nack     = queue_full;
-          m_append = !queue_full;
-        end
-        KindEng: begin
-          eng_res_valid = 1'b1;
-          eng_res_retry = queue_full;
-          m_append      = !queue_full;
-        end
-        KindPoison, KindClear: begin
-          int_res.valid = 1'b1;
-          int_res.retry = 1'b1;
-        end
-        KindWbErr, KindWalk, KindInstall: begin
-          t_upd         = 1'b1;
-          t_set_pin     = 1'b1;
-          t_set_dirty   = 1'b1;
-          int_res.valid = 1'b1;
-          log_valid     = 1'b1;
-        end
-        default: begin
-        end
-      endcase
-    end else if (s2_req_q.kind == KindWbErr && !(wb_look_hit && wb_look_idx == s2_req_q.wb)) begin
-      // a newer copy is in the buffer and will be written
-      int_res.valid = 1'b1;
-      log_valid     = 1'b1;
-    end else if ((s2_req_q.kind == KindPoison || s2_req_q.kind == KindClear) &&
-                 (stuck || (s2_req_q.last && need_mshr && res_ok))) begin
-      // Give up rather than retry for ever: the set holds no way that can be
-      // freed, or every fetch of the descriptor failed. A dropped poison is
-      // still logged, and a clear ends with a command error.
-      int_res.valid = 1'b1;
-      int_res.quit  = 1'b1;
-      log_valid     = 1'b1;
-    end else if (!res_ok) begin
-      nack          = s2_req_q.kind == KindHost;
-      eng_res_valid = eng_op;
-      eng_res_retry = eng_op;
-      int_res.valid = s2_req_q.kind != KindHost && !eng_op;
-      int_res.retry = 1'b1;
-    end else begin
-      // miss: take a way, evict its descriptor, fetch or install
-      t_alloc = 1'b1;
-      t_touch = 1'b1;
-      t_upd   = 1'b1;
-      t_way   = victim_way;
-      act.idx = {set, victim_way};
-      if (evict_wb) begin
-        w_alloc     = 1'b1;
-        act.wb_push = 1'b1;
-        act.wb_idx  = wb_free_idx;
-        act.look    = 1'b1;
-        act.need    = 1'b1;
-      end
-      if (s2_req_q.kind == KindClear && !s2_req_q.tiered) begin
-        act.look       = 1'b1;
-        act.wr         = 1'b1;
-        act.modify     = ModClear;
-        act.clear_done = 1'b1;
-        t_set_valid    = 1'b1;
-        t_clr_pend     = 1'b1;
-        t_set_dirty    = 1'b1;
-        t_clr_pin      = 1'b1;
-        int_res.valid  = 1'b1;
-      end else begin
-        t_clr_valid   = 1'b1;
-        t_set_pend    = 1'b1;
-        m_alloc       = 1'b1;
-        m_append      = s2_req_q.kind == KindHost || eng_op;
-        m_append_mshr = mshr_free_idx;
-        eng_res_valid = eng_op;
-        if (s2_req_q.kind == KindWbErr) begin
-          m_alloc_wb     = 1'b1;
-          m_alloc_wb_idx = s2_req_q.wb;
-          w_take         = 1'b1;
-          w_take_idx     = s2_req_q.wb;
-          t_set_pin      = 1'b1;
-          t_set_dirty    = 1'b1;
-          int_res.valid  = 1'b1;
-          log_valid      = 1'b1;
-        end else begin
-          m_alloc_wb  = wb_look_hit;
-          w_take      = wb_look_hit;
-          t_clr_dirty = 1'b1;
-          t_clr_pin   = 1'b1;
-          // A poison or a tiered clear only starts the fetch and is retried
-          // until it hits, so a fetch that fails leaves it queued for the
-          // next one.
-          if (s2_req_q.kind == KindPoison || s2_req_q.kind == KindClear) begin
-            int_res.valid = 1'b1;
-            int_res.retry = 1'b1;
-            int_res.fetch = 1'b1;
-          end
-        end
-      end
-    end
-
-    // Log a write-back error on its first pass, whether taken or retried.
-    if (s2_valid_q && s2_req_q.kind == KindWbErr) begin
-      log_valid = !s2_req_q.again;
-    end
-
-    // An MSHR or way shortage is answered from the modify slot, in order
-    // with the refusals made there.
-    act.nack = nack;
-  end
-
-  assign s2_keep = act.out || act.look || act.need || act.wr || act.wb_push || act.nack;
+  svr_mdc_hit u_hit (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .s2_valid_i      (s2_valid_q),
+      .s2_req_i        (s2_req_q),
+      .set_i           (set),
+      .tag_i           (tag),
+      .csr_mdc_part_i  (csr_mdc_part_i),
+      .sample_i        (csr_mdc_pool_i.sample),
+      .way_tag_i       (way_tag),
+      .way_valid_i     (way_valid),
+      .way_pend_i      (way_pend),
+      .way_dirty_i     (way_dirty),
+      .way_pin_i       (way_pin),
+      .victim_ok_i     (victim_ok),
+      .victim_way_i    (victim_way),
+      .mshr_valid_i    (mshr_valid),
+      .mshr_idx_i      (mshr_idx),
+      .mshr_count_i    (mshr_count),
+      .part_count_i    (part_count),
+      .mshr_free_any_i (mshr_free_any),
+      .mshr_free_idx_i (mshr_free_idx),
+      .mshr_wb_i       (mshr_wb),
+      .mshr_wb_idx_i   (mshr_wb_idx),
+      .wb_free_any_i   (wb_free_any),
+      .wb_free_idx_i   (wb_free_idx),
+      .wb_look_hit_i   (wb_look_hit),
+      .wb_look_idx_i   (wb_look_idx),
+      .pin_valid_i     (pin_valid),
+      .pin_idx_i       (pin_idx),
+      .walk_inval_i    (walk_inval),
+      .walk_lo_i       (walk_lo),
+      .walk_hi_i       (walk_hi),
+      .walk_mask_i     (walk_mask),
+      .hit_vec_o       (hit_vec),
+      .hit_o           (hit),
+      .hit_pend_o      (hit_pend),
+      .hit_way_o       (hit_way),
+      .lock_pin_o      (lock_pin),
+      .act_o           (act),
+      .nack_o          (nack),
+      .keep_o          (s2_keep),
+      .int_res_o       (int_res),
+      .eng_res_valid_o (eng_res_valid),
+      .eng_res_retry_o (eng_res_retry),
+      .pin_set_o       (pin_set),
+      .t_alloc_o       (t_alloc),
+      .t_touch_o       (t_touch),
+      .t_upd_o         (t_upd),
+      .t_way_o         (t_way),
+      .t_set_valid_o   (t_set_valid),
+      .t_clr_valid_o   (t_clr_valid),
+      .t_set_pend_o    (t_set_pend),
+      .t_clr_pend_o    (t_clr_pend),
+      .t_set_dirty_o   (t_set_dirty),
+      .t_clr_dirty_o   (t_clr_dirty),
+      .t_set_pin_o     (t_set_pin),
+      .t_clr_pin_o     (t_clr_pin),
+      .m_alloc_o       (m_alloc),
+      .m_alloc_wb_o    (m_alloc_wb),
+      .m_alloc_wb_idx_o(m_alloc_wb_idx),
+      .m_append_o      (m_append),
+      .m_append_mshr_o (m_append_mshr),
+      .m_deq_o         (m_deq),
+      .m_rel_o         (m_rel),
+      .w_alloc_o       (w_alloc),
+      .w_alloc_line_o  (w_alloc_line),
+      .w_alloc_walk_o  (w_alloc_walk),
+      .w_take_o        (w_take),
+      .w_take_idx_o    (w_take_idx),
+      .log_valid_o     (log_valid),
+      .log_err_o       (log_err)
+  );
 
   // ==========================================================================
   // MSHRs
@@ -1011,7 +582,6 @@ module svr_mdc
       m_valid_q    <= 1'b0;
       nack_valid_q <= 1'b0;
       err_valid_q  <= 1'b0;
-      sample_cnt_q <= '0;
     end else begin
       s1_valid_q   <= issue;
       s2_valid_q   <= s1_valid_q;
@@ -1020,9 +590,6 @@ module svr_mdc
       m_valid_q    <= s4_valid_q;
       nack_valid_q <= m_nack;
       err_valid_q  <= log_valid;
-      if (s2_valid_q && tiered_host && act.look) begin
-        sample_cnt_q <= sample_cnt_q + 1'b1;
-      end
     end
   end
 
@@ -1137,126 +704,85 @@ module svr_mdc
       .wake_o         (lk_wake)
   );
 
+  // engine responses and wake-ups leave registered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      lk_wake_q   <= 1'b0;
+    end else begin
+      rsp_valid_q <= lk_rsp_valid;
+      lk_wake_q   <= lk_wake;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lk_rsp_valid) begin
+      rsp_q <= lk_rsp;
+    end
+  end
+
+  assign mdc_eng_rsp_valid_o = rsp_valid_q;
+  assign mdc_eng_rsp_o       = rsp_q;
+  assign mdc_hif_wake_o      = mshr_wake || lk_wake_q;
+
   // ==========================================================================
   // Modify slot
   // ==========================================================================
-  svr_plc u_plc (
-      .op_i         (m_req_q.cop),
-      .desc_i       (m_desc),
-      .lay_i        (m_lay),
-      .fill_err_i   (m_req_q.fail),
-      .sample_i     (m_act_q.sample),
-      .locked_i     (lk_locked),
-      .hold_i       (lk_hold),
-      .frame_valid_i(alloc_mdc_frame_valid_i[m_req_q.cop.lop.part]),
-      .frame_i      (alloc_mdc_frame_i[m_req_q.cop.lop.part]),
-      .append_ok_i  (tier_mdc_append_ok_i[m_req_q.cop.lop.part]),
-      .lapfail_i    (tier_mdc_lapfail_i[m_req_q.cop.lop.part]),
-      .capfail_i    (rpk_mdc_capfail_i[m_desc.part]),
-      .frame_wait_i (frame_wait_q[m_desc.part]),
-      .own_lapfail_i(tier_mdc_lapfail_i[m_desc.part]),
-      .promote_i    (csr_mdc_pool_i.promote),
-      .mop_o        (m_mop),
-      .lay_o        (plc_lay),
-      .change_o     (plc_change),
-      .nack_o       (plc_nack),
-      .nack_cause_o (plc_nack_cause),
-      .take_o       (plc_take),
-      .append_o     (plc_append),
-      .promote_o    (plc_promote),
-      .repack_o     (plc_repack),
-      .force_o      (plc_force),
-      .force_own_o  (plc_force_own),
-      .dirty_o      (plc_dirty)
+  svr_mdc_mod u_mod (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .m_valid_i               (m_valid_q),
+      .m_req_i                 (m_req_q),
+      .m_act_i                 (m_act_q),
+      .m_eng_i                 (m_eng),
+      .m_desc_i                (m_desc),
+      .m_lay_i                 (m_lay),
+      .inst_desc_mshr_i        (inst_desc_mshr),
+      .inst_lay_mshr_i         (inst_lay_mshr),
+      .inst_desc_wb_i          (inst_desc_wb),
+      .inst_lay_wb_i           (inst_lay_wb),
+      .lk_locked_i             (lk_locked),
+      .lk_hold_i               (lk_hold),
+      .lk_change_i             (lk_change),
+      .lk_desc_i               (lk_desc),
+      .lk_lay_i                (lk_lay),
+      .lk_out_i                (lk_out),
+      .lk_free_i               (lk_free),
+      .lk_free_data_i          (lk_free_data),
+      .lk_append_i             (lk_append),
+      .lk_append_pg_i          (lk_append_pg),
+      .plc_dirty_o             (plc_dirty),
+      .alloc_mdc_frame_valid_i (alloc_mdc_frame_valid_i),
+      .alloc_mdc_frame_i       (alloc_mdc_frame_i),
+      .tier_mdc_append_ok_i    (tier_mdc_append_ok_i),
+      .tier_mdc_lapfail_i      (tier_mdc_lapfail_i),
+      .rpk_mdc_capfail_i       (rpk_mdc_capfail_i),
+      .promote_i               (csr_mdc_pool_i.promote),
+      .m_wr_o                  (m_wr),
+      .m_new_desc_o            (m_new_desc),
+      .m_new_lay_o             (m_new_lay),
+      .out_push_o              (out_push),
+      .out_mop_o               (m_out_mop),
+      .m_nack_o                (m_nack),
+      .m_nack_cause_o          (m_nack_cause),
+      .free_push_o             (free_push),
+      .free_o                  (free_in),
+      .free_clear_o            (free_clear_in),
+      .clear_frees_o           (m_clear_frees),
+      .mdc_alloc_frame_take_o  (mdc_alloc_frame_take_o),
+      .mdc_alloc_frame_part_o  (mdc_alloc_frame_part_o),
+      .mdc_tier_append_valid_o (mdc_tier_append_valid_o),
+      .mdc_tier_append_o       (mdc_tier_append_o),
+      .mdc_tier_promote_valid_o(mdc_tier_promote_valid_o),
+      .mdc_tier_promote_o      (mdc_tier_promote_o),
+      .mdc_tier_force_o        (mdc_tier_force_o),
+      .mdc_rpk_req_valid_o     (mdc_rpk_req_valid_o),
+      .mdc_rpk_req_o           (mdc_rpk_req_o)
   );
 
-  assign m_inst_desc = m_act_q.inst_wb ? inst_desc_wb : inst_desc_mshr;
-  assign m_inst_lay  = m_act_q.inst_wb ? inst_lay_wb : inst_lay_mshr;
-
-  // A clear of a compressed tiered page frees its chunks; an uncompressed
-  // one keeps its frame, owner, tier and ring bit, so its ring entry stays
-  // valid.
-  always_comb begin
-    m_clear_desc       = '0;
-    m_clear_lay        = '0;
-    m_clear_free       = '0;
-    m_clear_frees      = 1'b0;
-    m_clear_free.chunk = 1'b1;
-    m_clear_free.part  = m_desc.part;
-    m_clear_free.ptr   = m_desc.chunk;
-    if (m_req_q.tiered && m_desc.tier) begin
-      m_clear_desc.chunk = m_desc.chunk;
-      m_clear_desc.part  = m_desc.part;
-      m_clear_desc.tier  = 1'b1;
-      m_clear_desc.ring  = m_desc.ring;
-      m_clear_lay.chunks = m_lay.chunks;
-    end else if (m_req_q.tiered) begin
-      for (int unsigned k = 0; k < ChunksPerPg; k++) begin
-        m_clear_free.mask[k] = m_desc.chunk[k] != '0;
-      end
-      m_clear_frees = |m_clear_free.mask;
-    end
-  end
-
-  always_comb begin
-    m_new_desc = m_mop.desc;
-    m_new_lay  = plc_lay;
-    m_change   = 1'b1;
-    unique case (m_act_q.modify)
-      ModPoison: begin
-        m_new_desc        = m_desc;
-        m_new_desc.poison = 1'b1;
-        m_new_lay         = m_lay;
-      end
-      ModClear: begin
-        m_new_desc = m_clear_desc;
-        m_new_lay  = m_clear_lay;
-      end
-      ModInstall: begin
-        m_new_desc = m_inst_desc;
-        m_new_lay  = m_inst_lay;
-      end
-      ModPlc: begin
-        if (m_eng) begin
-          m_new_desc = lk_desc;
-          m_new_lay  = lk_lay;
-          m_change   = lk_change;
-        end else begin
-          m_change = plc_change;
-        end
-      end
-    endcase
-  end
-
-  assign m_wr = m_valid_q && m_act_q.wr && m_change;
-
-  // Refusals of the hit stage and of the placement leave here in order
-  assign m_nack       = m_valid_q && (m_act_q.nack || (m_act_q.out && !m_eng && plc_nack));
-  assign m_nack_cause = m_act_q.nack ? NackMshr : plc_nack_cause;
-
-  // A successful commit goes down the stream as the write marker
-  always_comb begin
-    m_out_mop = m_mop;
-    if (m_eng && m_req_q.cop.lop.op == LopCommit) begin
-      m_out_mop       = '0;
-      m_out_mop.lop   = m_req_q.cop.lop;
-      m_out_mop.lop.trk = TrkW'(m_req_q.eng);
-      m_out_mop.place = PlaceNone;
-      m_out_mop.desc  = lk_desc;
-    end
-  end
-
-  assign out_push = m_valid_q && m_act_q.out && !m_nack &&
-                    (!m_eng || m_req_q.cop.lop.op == LopCopyRd || lk_out);
-
   // ==========================================================================
-  // Frees, appends and requests raised in the modify slot
+  // Frees to svr_alloc
   // ==========================================================================
-  assign free_push     = m_valid_q && ((m_act_q.modify == ModClear && m_clear_frees) ||
-                                       (m_eng && lk_free));
-  assign free_in       = m_act_q.modify == ModClear ? m_clear_free : lk_free_data;
-  assign free_clear_in = m_act_q.modify == ModClear;
-
   svr_fifo #(
       .Width($bits(svr_free_t) + 1),
       .Depth(MdcFreeDepth)
@@ -1275,77 +801,6 @@ module svr_mdc
   // A clear that frees storage is done once svr_alloc has taken the free
   assign clear_applied = (m_valid_q && m_act_q.clear_done && !m_clear_frees) ||
                          (mdc_alloc_free_valid_o && mdc_alloc_free_ready_i && free_pop_clear);
-
-  // Frame take and ring append are seen by their units in this cycle,
-  // because both offers hold for the cycle they are shown in.
-  assign mdc_alloc_frame_take_o  = m_valid_q && !m_eng && m_act_q.out && plc_take;
-  assign mdc_alloc_frame_part_o  = m_req_q.cop.lop.part;
-  assign mdc_tier_append_valid_o = m_valid_q && m_act_q.out &&
-                                   (m_eng ? lk_append : plc_append);
-  always_comb begin
-    mdc_tier_append_o = lk_append_pg;
-    if (!m_eng) begin
-      mdc_tier_append_o.part   = m_req_q.cop.lop.part;
-      mdc_tier_append_o.region = m_req_q.cop.lop.region;
-      mdc_tier_append_o.page   = m_req_q.cop.lop.page;
-    end
-  end
-
-  // Frame wait of a repack owner: its last repack became a promotion and
-  // found no frame (an abort marked with force_age)
-  assign rpk_end      = m_valid_q && m_eng && m_req_q.eng == EngW'(EngRpk) &&
-                        (m_req_q.cop.lop.op == LopAbort || m_req_q.cop.lop.op == LopCommit);
-  assign rpk_no_frame = m_req_q.cop.lop.op == LopAbort && m_req_q.force_age;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_q     <= 1'b0;
-      lk_wake_q       <= 1'b0;
-      promote_valid_q <= 1'b0;
-      rpk_valid_q     <= 1'b0;
-      force_q         <= '0;
-      frame_wait_q    <= '0;
-    end else begin
-      rsp_valid_q     <= lk_rsp_valid;
-      lk_wake_q       <= lk_wake;
-      promote_valid_q <= m_valid_q && !m_eng && m_act_q.out && plc_promote;
-      rpk_valid_q     <= m_valid_q && !m_eng && m_act_q.out && plc_repack;
-      force_q         <= '0;
-      if (m_valid_q && !m_eng && m_act_q.out && plc_force) begin
-        force_q[m_req_q.cop.lop.part] <= 1'b1;
-      end
-      if (m_valid_q && !m_eng && m_act_q.out && plc_force_own) begin
-        force_q[m_desc.part] <= 1'b1;
-      end
-      if (rpk_end) begin
-        frame_wait_q[m_req_q.cop.lop.part] <= rpk_no_frame;
-        if (rpk_no_frame) begin
-          force_q[m_req_q.cop.lop.part] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (lk_rsp_valid) begin
-      rsp_q <= lk_rsp;
-    end
-    promote_q.part   <= m_desc.part;
-    promote_q.region <= m_req_q.cop.lop.region;
-    promote_q.page   <= m_req_q.cop.lop.page;
-    rpk_q.part       <= m_desc.part;
-    rpk_q.region     <= m_req_q.cop.lop.region;
-    rpk_q.page       <= m_req_q.cop.lop.page;
-  end
-
-  assign mdc_eng_rsp_valid_o      = rsp_valid_q;
-  assign mdc_eng_rsp_o            = rsp_q;
-  assign mdc_tier_promote_valid_o = promote_valid_q;
-  assign mdc_tier_promote_o       = promote_q;
-  assign mdc_rpk_req_valid_o      = rpk_valid_q;
-  assign mdc_rpk_req_o            = rpk_q;
-  assign mdc_tier_force_o         = force_q;
-  assign mdc_hif_wake_o           = mshr_wake || lk_wake_q;
 
   // ==========================================================================
   // Output to svr_ldec

@@ -1,0 +1,197 @@
+// ============================================================================
+// svr_mdc_issue.sv : descriptor cache issue stage
+// ============================================================================
+
+module svr_mdc_issue
+  import svr_pkg::*;
+  import svr_mdc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // svr_lcmp
+    input  logic     lcmp_mdc_valid_i,
+    output logic     lcmp_mdc_ready_o,
+    input  svr_cop_t lcmp_mdc_op_i,
+
+    // replay engine, engine queues and internal operations
+    input  logic                  rp_valid_i,
+    input  mdc_req_t              rp_req_i,
+    output logic                  rp_take_o,
+    input  logic     [NumEng-1:0] eng_want_i,
+    input  mdc_req_t [NumEng-1:0] eng_req_i,
+    input  logic     [NumEng-1:0] eng_frees_i,
+    output logic     [NumEng-1:0] eng_take_o,
+    input  logic                  int_valid_i,
+    input  mdc_req_t              int_req_i,
+    output logic                  int_take_o,
+
+    // operations in flight
+    /* verilator lint_off UNUSEDSIGNAL */  // only the kind, op and write flag are looked at
+    input logic     s1_valid_i,
+    input mdc_req_t s1_req_i,
+    input logic     s2_valid_i,
+    input mdc_req_t s2_req_i,
+    input logic     s3_valid_i,
+    input mdc_req_t s3_req_i,
+    input mdc_act_t s3_act_i,
+    input logic     s4_valid_i,
+    input mdc_req_t s4_req_i,
+    input mdc_act_t s4_act_i,
+    input logic     m_valid_i,
+    input mdc_req_t m_req_i,
+    input mdc_act_t m_act_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     s3_held_i,
+    input logic     s4_held_i,
+
+    // room behind issue
+    input logic                   tag_busy_i,
+    input logic [      MdcUpdW:0] avail_i,
+    input logic [ MdcOutCntW-1:0] out_count_i,
+    input logic [MdcFreeCntW-1:0] free_count_i,
+
+    // issued operation
+    output logic     run_o,
+    output logic     room_ok_o,
+    output logic     issue_o,
+    output mdc_req_t s0_req_o
+);
+
+  localparam int unsigned NumOther = 3;  // two engines, then internal operations
+  localparam int unsigned OtherW = 2;
+  localparam logic [OtherW-1:0] OtherInt = 2'd2;
+
+  logic                       run_q;
+  logic                       int_turn_q;
+  logic                       host_take;
+  mdc_req_t                   host_req;
+  logic                       rp_take;
+  logic                       credit_ok;
+  logic                       room_ok;
+  logic     [      MdcUpdW:0] alloc_inflight;
+  logic     [ MdcOutCntW-1:0] inflight;
+  logic     [MdcFreeCntW-1:0] free_inflight;
+  logic                       free_room;
+  logic                       base_ok;
+  logic                       rp_ok;
+  logic                       int_frees;
+  logic     [   NumOther-1:0] oth_ok;
+  logic                       oth_valid;
+  logic                       oth_take;
+  logic     [     OtherW-1:0] oth_pick;
+  logic     [     OtherW-1:0] oth_ptr_q;
+  mdc_req_t                   oth_req;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // only the kind and op are looked at
+  function automatic logic may_free(input mdc_req_t req);
+    return (req.kind == KindClear && req.tiered) ||
+           (req.kind == KindEng && req.cop.lop.op == LopAge);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Room behind issue
+  // ==========================================================================
+  // Every source is held off while the output FIFO could not take all the
+  // operations in flight, or while the update buffer could not take one more
+  // new descriptor, so the stages behind issue never stall.
+  always_comb begin
+    host_req      = '0;
+    host_req.kind = KindHost;
+    host_req.cop  = lcmp_mdc_op_i;
+  end
+
+  assign inflight = MdcOutCntW'(s1_valid_i) + MdcOutCntW'(s2_valid_i) +
+                    MdcOutCntW'(s3_valid_i) + MdcOutCntW'(s4_valid_i) + MdcOutCntW'(m_valid_i);
+  assign credit_ok = out_count_i + inflight < MdcOutCntW'(MdcOutDepth);
+
+  // Every operation in S1 or S2 may still take or hold an entry, a write
+  // behind S2 takes one unless it holds its own, and one is kept for the
+  // operation being issued.
+  assign alloc_inflight = (MdcUpdW + 1)'(s1_valid_i) + (MdcUpdW + 1)'(s2_valid_i) +
+                          (MdcUpdW + 1)'(s3_valid_i && s3_act_i.wr && !s3_held_i) +
+                          (MdcUpdW + 1)'(s4_valid_i && s4_act_i.wr && !s4_held_i) +
+                          (MdcUpdW + 1)'(m_valid_i && m_act_i.wr);
+  assign room_ok = avail_i > alloc_inflight;
+
+  // An operation that may free storage is issued only with room for its
+  // free, counting those between issue and the modify slot.
+  assign free_inflight = MdcFreeCntW'(s1_valid_i && may_free(s1_req_i)) +
+                         MdcFreeCntW'(s2_valid_i && may_free(s2_req_i)) +
+                         MdcFreeCntW'(s3_valid_i && may_free(s3_req_i)) +
+                         MdcFreeCntW'(s4_valid_i && may_free(s4_req_i)) +
+                         MdcFreeCntW'(m_valid_i && may_free(m_req_i));
+  assign free_room = free_count_i + free_inflight < MdcFreeCntW'(MdcFreeDepth);
+
+  // ==========================================================================
+  // Source selection
+  // ==========================================================================
+  assign base_ok = run_q && !tag_busy_i && credit_ok && room_ok;
+  assign rp_ok = !may_free(rp_req_i) || free_room;
+  assign int_frees = may_free(int_req_i);
+  assign oth_ok[0] = eng_want_i[0] && (!eng_frees_i[0] || free_room);
+  assign oth_ok[1] = eng_want_i[1] && (!eng_frees_i[1] || free_room);
+  assign oth_ok[2] = int_valid_i && (!int_frees || free_room);
+  assign oth_valid = |oth_ok;
+
+  // engines and internal sources in turn, from the one after the last taken
+  always_comb begin
+    oth_pick = oth_ptr_q;
+    for (int k = NumOther - 1; k >= 0; k--) begin
+      logic [OtherW:0] c;
+      c = (OtherW + 1)'(oth_ptr_q) + (OtherW + 1)'(unsigned'(k));
+      c = c >= (OtherW + 1)'(NumOther) ? c - (OtherW + 1)'(NumOther) : c;
+      if (oth_ok[c[OtherW-1:0]]) begin
+        oth_pick = c[OtherW-1:0];
+      end
+    end
+  end
+
+  assign oth_req = oth_pick == OtherInt ? int_req_i : eng_req_i[oth_pick[0]];
+
+  assign rp_take = base_ok && rp_valid_i && rp_ok;
+  assign oth_take = base_ok && !rp_valid_i && oth_valid && (int_turn_q || !lcmp_mdc_valid_i);
+  assign int_take_o = oth_take && oth_pick == OtherInt;
+  assign eng_take_o[0] = oth_take && oth_pick == 2'd0;
+  assign eng_take_o[1] = oth_take && oth_pick == 2'd1;
+  assign lcmp_mdc_ready_o = base_ok && !rp_valid_i && !(oth_valid && int_turn_q);
+  assign host_take = lcmp_mdc_valid_i && lcmp_mdc_ready_o;
+  assign issue_o = rp_take || oth_take || host_take;
+  assign s0_req_o = rp_take ? rp_req_i : oth_take ? oth_req : host_req;
+
+  assign rp_take_o = rp_take;
+  assign run_o = run_q;
+  assign room_ok_o = room_ok;
+
+  // ==========================================================================
+  // Turn registers
+  // ==========================================================================
+  // Ready outputs stay low until the first cycle after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      int_turn_q <= 1'b0;
+    end else if (host_take) begin
+      int_turn_q <= 1'b1;
+    end else if (oth_take) begin
+      int_turn_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oth_ptr_q <= '0;
+    end else if (oth_take) begin
+      oth_ptr_q <= oth_pick == OtherInt ? OtherW'(0) : oth_pick + 1'b1;
+    end
+  end
+
+endmodule
