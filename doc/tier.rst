@@ -13,18 +13,20 @@ look-ups and the engine's operations on the one ``tier_mdc`` port, and the
 ring's DRAM traffic and the engine's destination writes on client lane 3 of
 ``svr_msch``. The unit is split as follows.
 
-==================  ==========================================================
-Module              Contents
-==================  ==========================================================
-``svr_tier``        top level, engine commands, error merge, region busy
-``svr_tier_ring``   ring state of 16 partitions, head and tail buffers,
-                    fill and spill requests
-``svr_tier_sweep``  watermarks, force and laps, look-up, append again,
-                    demotion requests
-``svr_tier_promo``  promotion queue
-``svr_tier_arb2``   two-way alternating valid/ready mux
-``svr_tier_pkg``    ring entry, sizes, sweep states
-==================  ==========================================================
+======================  ==========================================================
+Module                  Contents
+======================  ==========================================================
+``svr_tier``            top level, engine commands, error merge, region busy
+``svr_tier_ring``       ring state of 16 partitions, append, pop, fill and spill
+                        choice, error reports
+``svr_tier_ring_buf``   head and tail buffer RAMs, popped entry
+``svr_tier_ring_req``   fill and spill request to ``svr_msch``
+``svr_tier_sweep``      watermarks, force and laps, look-up, append again,
+                        demotion requests
+``svr_tier_promo``      promotion queue
+``svr_tier_arb2``       two-way alternating valid/ready mux
+``svr_tier_pkg``        ring entry, sizes, sweep states
+======================  ==========================================================
 
 2 Ports
 =======

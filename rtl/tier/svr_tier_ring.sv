@@ -49,17 +49,6 @@ module svr_tier_ring
     logic [RingLineW-1:0]                 line;
   } ring_ctx_t;
 
-  typedef struct packed {
-    logic                 spill;
-    logic                 bad;
-    logic                 slot;
-    logic [RingOffW-1:0]  rot;    // tail bank less DRAM entry
-    logic [PartW-1:0]     part;
-    logic [RingOffW-1:0]  first;
-    logic [RingOffW-1:0]  last;
-    logic [RingLineW-1:0] line;
-  } ring_issue_t;
-
   // ==========================================================================
   // Per-partition state
   // ==========================================================================
@@ -177,9 +166,7 @@ module svr_tier_ring
   logic spill_first_choice;
   logic prefer_spill_q;
   logic can_issue;
-  logic issue_valid_q;
-  ring_issue_t issue_q;
-  logic req_valid_q;
+  logic req_busy;
 
   // The tail spills the entries from the spill position to the end of their
   // DRAM line once all of them are on chip. While head and DRAM are empty the
@@ -226,10 +213,20 @@ module svr_tier_ring
   );
 
   // The tail RAM has one read port, and a pop from the tail takes it first
-  assign can_issue          = !issue_valid_q && !req_valid_q;
+  assign can_issue          = !req_busy;
   assign spill_first_choice = spill_any && (prefer_spill_q || !fill_any);
   assign spill_fire         = can_issue && spill_first_choice && !tail_pop;
   assign fill_fire          = can_issue && fill_any && !spill_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefer_spill_q <= 1'b0;
+    end else if (spill_fire) begin
+      prefer_spill_q <= 1'b0;
+    end else if (fill_fire) begin
+      prefer_spill_q <= 1'b1;
+    end
+  end
 
   // Spilled line: from the spill position to the end of its DRAM line
   logic [RingPosW-1:0] spill_pos;
@@ -405,201 +402,72 @@ module svr_tier_ring
   end
 
   // ==========================================================================
-  // Buffer RAMs, one bank per entry of a line
+  // Head and tail buffers
   // ==========================================================================
   logic [RingLineEnt-1:0][RingEntW-1:0] tail_rd_data;
-  logic [RingLineEnt-1:0][RingEntW-1:0] head_rd_data;
-  logic tail_rd_en;
   logic [TailIdxW-1:0] spill_rd;
-  logic [RingLineEnt-1:0] spill_wrap;
   logic [TailIdxW-1:0] pop_rd;
   logic [TailIdxW-1:0] app_wr;
-  logic [RingRamAddrW-1:0] tail_wr_addr;
-  logic [RingRamAddrW-1:0] head_rd_addr;
-  logic [RingRamAddrW-1:0] head_wr_addr;
 
-  assign spill_rd     = tail_rd_q[spill_part];
-  assign spill_wrap   = ~({RingLineEnt{1'b1}} << spill_rd[RingOffW-1:0]);
-  assign pop_rd       = tail_rd_q[pop_part_i];
-  assign app_wr       = tail_wr_q[app_part];
-  assign tail_rd_en   = tail_pop || spill_fire;
-  assign tail_wr_addr = {app_part, app_wr[TailIdxW-1]};
-  assign head_rd_addr = {pop_part_i, head_slot_q[pop_part_i]};
-  assign head_wr_addr = {ret_part, ret_ctx.slot};
+  assign spill_rd = tail_rd_q[spill_part];
+  assign pop_rd   = tail_rd_q[pop_part_i];
+  assign app_wr   = tail_wr_q[app_part];
 
-  logic [RingLineEnt-1:0] ret_mask;
-
-  assign ret_mask = ring_mask(ret_ctx.first, ret_ctx.last);
-
-  // The tail is a circular buffer of both lines. A spill reads the next
-  // entries from every bank, each bank in the line that holds its entry.
-  for (genvar b = 0; b < RingLineEnt; b++) begin : g_bank
-    logic tail_wr_en;
-    logic head_wr_en;
-    logic spill_slot;
-    logic [RingRamAddrW-1:0] tail_rd_addr;
-
-    assign spill_slot   = spill_rd[TailIdxW-1] ^ spill_wrap[b];
-    assign tail_rd_addr = spill_fire ? {spill_part, spill_slot} : {pop_part_i, pop_rd[TailIdxW-1]};
-    assign tail_wr_en   = app_fire && app_wr[RingOffW-1:0] == RingOffW'(b);
-    assign head_wr_en   = ret_ok && ret_mask[b];
-
-    svr_ram_1r1w #(
-        .Words(RingRamWords),
-        .Width(RingEntW)
-    ) u_tail_ram (
-        .clk_i    (clk_i),
-        .rd_en_i  (tail_rd_en),
-        .rd_addr_i(tail_rd_addr),
-        .rd_data_o(tail_rd_data[b]),
-        .wr_en_i  (tail_wr_en),
-        .wr_addr_i(tail_wr_addr),
-        .wr_data_i(app_ent)
-    );
-
-    svr_ram_1r1w #(
-        .Words(RingRamWords),
-        .Width(RingEntW)
-    ) u_head_ram (
-        .clk_i    (clk_i),
-        .rd_en_i  (head_pop),
-        .rd_addr_i(head_rd_addr),
-        .rd_data_o(head_rd_data[b]),
-        .wr_en_i  (head_wr_en),
-        .wr_addr_i(head_wr_addr),
-        .wr_data_i(msch_rd_i.data[b*RingEntW+:RingEntW])
-    );
-  end
+  svr_tier_ring_buf u_buf (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .app_fire_i    (app_fire),
+      .app_part_i    (app_part),
+      .app_wr_i      (app_wr),
+      .app_ent_i     (app_ent),
+      .tail_pop_i    (tail_pop),
+      .spill_fire_i  (spill_fire),
+      .spill_part_i  (spill_part),
+      .spill_rd_i    (spill_rd),
+      .ret_ok_i      (ret_ok),
+      .ret_part_i    (ret_part),
+      .ret_slot_i    (ret_ctx.slot),
+      .ret_first_i   (ret_ctx.first),
+      .ret_last_i    (ret_ctx.last),
+      .ret_data_i    (msch_rd_i.data),
+      .pop_fire_i    (pop_fire),
+      .pop_head_i    (pop_head),
+      .head_pop_i    (head_pop),
+      .pop_part_i    (pop_part_i),
+      .head_slot_i   (head_slot_q[pop_part_i]),
+      .head_bad_i    (head_bad_q[pop_part_i][head_slot_q[pop_part_i]]),
+      .head_off_i    (pop_pos[RingOffW-1:0]),
+      .pop_rd_i      (pop_rd),
+      .ent_valid_o   (ent_valid_o),
+      .ent_o         (ent_o),
+      .tail_rd_data_o(tail_rd_data)
+  );
 
   // ==========================================================================
-  // Popped entry
+  // Requests to svr_msch
   // ==========================================================================
-  logic pop_q;
-  logic pop_head_q;
-  logic pop_bad_q;
-  logic [RingOffW-1:0] pop_off_q;
-  svr_ring_ent_t pop_ent;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pop_q      <= 1'b0;
-      pop_head_q <= 1'b0;
-      pop_bad_q  <= 1'b0;
-      pop_off_q  <= '0;
-    end else begin
-      pop_q <= pop_fire;
-      if (pop_fire) begin
-        pop_head_q <= pop_head;
-        pop_bad_q  <= pop_head && head_bad_q[pop_part_i][head_slot_q[pop_part_i]];
-        pop_off_q  <= pop_head ? pop_pos[RingOffW-1:0] : pop_rd[RingOffW-1:0];
-      end
-    end
-  end
-
-  assign pop_ent = svr_ring_ent_t'(pop_head_q ? head_rd_data[pop_off_q] : tail_rd_data[pop_off_q]);
-  assign ent_valid_o = pop_q;
-
-  always_comb begin
-    ent_o       = pop_ent;
-    ent_o.valid = pop_ent.valid && !pop_bad_q;
-  end
-
-  // ==========================================================================
-  // Issue stage, then the request register
-  // ==========================================================================
-  ring_issue_t issue_d;
-  logic [MemAddrW-1:0] issue_addr;
-  logic [MemStrbW-1:0] issue_strb;
-  svr_dreq_t req_q;
-  svr_wdata_t wdata_q;
-
-  always_comb begin
-    if (spill_fire) begin
-      issue_d = '{
-          spill: 1'b1,
-          bad: 1'b0,
-          slot: 1'b0,
-          rot: spill_rd[RingOffW-1:0] - spill_pos[RingOffW-1:0],
-          part: spill_part,
-          first: spill_pos[RingOffW-1:0],
-          last: spill_end,
-          line: spill_pos[RingPosW-1:RingOffW]
-      };
-    end else begin
-      issue_d = '{
-          spill: 1'b0,
-          bad: fill_bad,
-          slot: fill_slot,
-          rot: '0,
-          part: fill_part,
-          first: fill_pos[RingOffW-1:0],
-          last: fill_end,
-          line: fill_pos[RingPosW-1:RingOffW]
-      };
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_valid_q  <= 1'b0;
-      issue_q        <= '0;
-      prefer_spill_q <= 1'b0;
-    end else begin
-      issue_valid_q <= spill_fire || fill_fire;
-      if (spill_fire || fill_fire) begin
-        issue_q <= issue_d;
-      end
-      if (spill_fire) begin
-        prefer_spill_q <= 1'b0;
-      end else if (fill_fire) begin
-        prefer_spill_q <= 1'b1;
-      end
-    end
-  end
-
-  assign issue_addr = {csr_part_i[issue_q.part].ring_base, {PageOffW{1'b0}}} +
-                      MemAddrW'({issue_q.line, {LineOffW{1'b0}}});
-
-  logic [RingLineEnt-1:0] issue_mask;
-  logic [RingLineEnt-1:0][RingEntW-1:0] spill_data;
-
-  assign issue_mask = ring_mask(issue_q.first, issue_q.last);
-
-  // Entry o of the DRAM line comes from tail bank o + rot
-  always_comb begin
-    for (int unsigned e = 0; e < RingLineEnt; e++) begin
-      issue_strb[e*4+:4] = {4{issue_mask[e]}};
-      spill_data[e]      = tail_rd_data[RingOffW'(e)+issue_q.rot];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-      req_q       <= '0;
-      wdata_q     <= '0;
-    end else begin
-      if (issue_valid_q) begin
-        req_valid_q <= 1'b1;
-        req_q.write <= issue_q.spill;
-        req_q.narrow <= 1'b0;
-        req_q.addr <= issue_addr;
-        req_q.tag.src <= SrcRing;
-        req_q.tag.idx <= TrkW'({issue_q.spill, issue_q.part});
-        req_q.ctx <= CtxW'({issue_q.bad, issue_q.slot, issue_q.first, issue_q.last, issue_q.line});
-        req_q.prio <= PrioBg;
-        req_q.part <= issue_q.part;
-        wdata_q.strb <= issue_q.spill ? issue_strb : '0;
-        wdata_q.data <= spill_data;
-      end else if (ring_ready_i) begin
-        req_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign ring_valid_o = req_valid_q;
-  assign ring_req_o   = req_q;
-  assign ring_wdata_o = wdata_q;
+  svr_tier_ring_req u_req (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .csr_part_i    (csr_part_i),
+      .spill_fire_i  (spill_fire),
+      .fill_fire_i   (fill_fire),
+      .spill_part_i  (spill_part),
+      .spill_pos_i   (spill_pos),
+      .spill_end_i   (spill_end),
+      .spill_rd_off_i(spill_rd[RingOffW-1:0]),
+      .fill_part_i   (fill_part),
+      .fill_pos_i    (fill_pos),
+      .fill_end_i    (fill_end),
+      .fill_slot_i   (fill_slot),
+      .fill_bad_i    (fill_bad),
+      .tail_rd_data_i(tail_rd_data),
+      .busy_o        (req_busy),
+      .ring_valid_o  (ring_valid_o),
+      .ring_ready_i  (ring_ready_i),
+      .ring_req_o    (ring_req_o),
+      .ring_wdata_o  (ring_wdata_o)
+  );
 
   // ==========================================================================
   // Error reports: a fill and a spill error are held, newer ones dropped
