@@ -39,7 +39,7 @@ Port                           Dir  Type                                        
 ``free_valid_i``               in   ``logic [NumFreeSrc-1:0]``                  sources mdc, tier, rpk
 ``free_ready_o``               out  ``logic [NumFreeSrc-1:0]``
 ``free_i``                     in   ``svr_free_t [NumFreeSrc-1:0]``             up to eight entries, by mask
-``alloc_hif_wake_o``           out  ``logic``                                   pulse one cycle after an offer rose
+``alloc_hif_wake_o``           out  ``logic [NumPart-1:0]``                     pulse one cycle after the offer of *p* rose
 ``alloc_tier_freed_o``         out  ``logic [NumPart-1:0]``                     level: a growth frame is free for *p*
 ``alloc_used_frames_o``        out  ``logic [NumPart-1:0][FrameCntW-1:0]``      frames charged to *p*
 ``alloc_used_chunks_o``        out  ``logic [NumPart-1:0][PoolCntW-1:0]``       chunks charged to *p*
@@ -288,8 +288,9 @@ spill_fill        3,000 entries per pool through fills and spills at 80 to 200 c
 spill_err         spill write error: list stopped, error logged with its address, lost counted
 fill_err          fill read error on a chunk half: lost counted, the other half still serves
 sync              sync with engine requests waiting, then DRAM contents
-offer             offers only when a growth frame can be taken, one frame per take, wake;
-                  free growth frames stay free while rebalancer moves drop the offer
+offer             offers only when a growth frame can be taken, one frame per take, wake of
+                  the partition; free growth frames stay free while rebalancer moves drop the
+                  offer
 reset             reset in mid-traffic, readies low in reset, then a clean run
 random_err        random traffic with read and write errors injected on busy stacks
 ================  ==============================================================================

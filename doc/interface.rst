@@ -540,13 +540,16 @@ list.
 
 When a first write finds no frame within its partition's quota, it is
 parked, and the sweep of that partition is forced on and demotes its
-compressible pages regardless of hotness. The parked write is retried when
-a frame is freed to the partition and at least every 1,024 cycles. It is
-answered SLVERR (code 13, the line unchanged) only when a sweep lap of the
-partition that began after it parked freed no frame and no frame is free at
-its retry. A lap that starts a demotion ends when that demotion commits or
-aborts, and a pending deferred free of a frame of the partition counts as
-freed.
+compressible pages regardless of hotness. The parked first writes of a
+partition are served in the order in which they parked, so a frame freed to
+the partition goes to the oldest of them, and a later first write of that
+partition parks behind them. The oldest is retried when a frame is freed to
+the partition, and every parked write is retried at least every 1,024
+cycles. A parked write is answered SLVERR (code 13, the line unchanged)
+only when a sweep lap of the partition that began after it parked freed no
+frame and no frame is free at its retry. A lap that starts a demotion ends
+when that demotion commits or aborts, and a pending deferred free of a frame
+of the partition counts as freed.
 
 12.4 Page moves
 ---------------

@@ -34,6 +34,9 @@ Port                            Dir   Type                            Meaning
                                                                       frame found all zero by ``LopAge``
 ``mdc_alloc_free_ready_i``      in    ``logic``
 ``mdc_alloc_free_o``            out   ``svr_free_t``                  entries, mask and partition charged
+``hif_mdc_frame_wait_i``        in    ``logic [NumPart-1:0]``         a write of *p* is parked for a frame
+``hif_mdc_frame_head_i``        in    ``logic [NumWrTrk-1:0]``        write tracker *t* is the oldest write of
+                                                                      its partition parked for a frame
 ``mdc_tier_append_valid_o``     out   ``logic``                       valid only, append the page to its
                                                                       owner's ring, in the cycle of the decision
 ``mdc_tier_append_o``           out   ``svr_pgref_t``
@@ -76,12 +79,13 @@ uncompressed             read, merge, copy   ``PlaceFrame`` at class 8; ``PlaceN
 uncompressed             write               ``PlaceFrame`` at class 8 (``PlaceNone`` at *c* = 0), *L* := *c*
 compressed, *n* = 0      read, merge, copy   ``PlaceNone``, zero line
 compressed, *n* = 0      write, *c* = 0      ``PlaceNone``, no change
-compressed, *n* = 0      write, *c* ≠ 0      frame offered to the writer *p* and ring of *p* has room: the
-                                             frame is taken, the page becomes uncompressed with owner *p*,
-                                             ``chunk[0]`` = frame, every other class 0, ring bit set, append
-                                             raised, ``PlaceFrame``. Else ``tier_mdc_lapfail_i[p]``: SLVERR,
-                                             ``ErrSpace``. Else NACK ``NackFrame`` and ``mdc_tier_force_o[p]``,
-                                             or ``NackRing`` when only the ring refused
+compressed, *n* = 0      write, *c* ≠ 0      frame offered to the writer *p*, not claimed (section 6.8), and
+                                             ring of *p* has room: the frame is taken, the page becomes
+                                             uncompressed with owner *p*, ``chunk[0]`` = frame, every other
+                                             class 0, ring bit set, append raised, ``PlaceFrame``. Else
+                                             ``tier_mdc_lapfail_i[p]``: SLVERR, ``ErrSpace``. Else NACK
+                                             ``NackFrame``, with ``mdc_tier_force_o[p]`` when no frame is
+                                             offered, or ``NackRing`` when only the ring refused
 compressed               read, merge, copy   own slot: ``PlaceSlot`` at class 8. Else ``PlacePacked`` at *L*,
                                              ``PlaceNone`` at *L* = 0
 compressed               write, *c* ≤ *L*    ``PlacePacked`` at *L* (``PlaceNone`` at *L* = 0), own slot freed
@@ -258,3 +262,49 @@ bank and later drains to it. When every such write falls in one bank, the one-po
 must serve a read and a write per write, so the stream cannot pass 0.5 per
 cycle once the buffer has filled, and the 32-page figure holds only because
 half of the pages stay in the 16 entries.
+
+6.8 Frame order
+---------------
+
+First writes that found no frame are served oldest first per partition.
+``svr_hif`` keeps the order and ``svr_mdc`` enforces it in the modify slot.
+
+``svr_hif_frame_wait`` holds the order of the 64 write trackers. A tracker
+enters at its first ``NackFrame`` and stays through later NACKs for a
+frame, an MSHR or the ring. It leaves when its write completes, or at a
+``NackMove`` or ``NackRepack``, which show that the page has storage now.
+A 64 x 64 age matrix records, for each member, the members of its partition
+that entered before it. A member with none left is the head of its
+partition. Heads and the per-partition wait bits are registered from the
+next state, so they show a write two cycles after the modify slot refused
+it.
+
+A parked member is woken only as the head. ``alloc_hif_wake_i[p]`` pulses
+when the frame offer of *p* rises. That pulse, or the exit of the head of
+*p*, sets a pending bit of *p* that wakes the head as soon as it is parked,
+so a wake that comes while the head is in flight is not lost. The head also
+wakes on ``mdc_hif_wake_i``. Every member keeps its 1,024-cycle timer, so
+the writes behind the head are retried, and refused again, or answered
+SLVERR after a failed lap.
+
+In the modify slot the offer of *p* is claimed when a write of *p* is parked
+and the write being placed is not the head. The NACK register is included,
+because a write refused one cycle earlier is not yet shown by
+``svr_hif``. A claimed offer is not taken, and the write is NACKed with
+``NackFrame``, so it parks behind the others. The SLVERR rule of section
+6.2 applies to a claimed write as to any write that takes no frame.
+
+The following table gives the events of one freed frame.
+
+=====  ==================================================================
+Cycle  Event
+=====  ==================================================================
+0      the frame offer of *p* rises in ``svr_alloc``
+1      ``alloc_hif_wake_i[p]`` pulses
+2      the pending bit of *p* is set and wakes the parked head
+3      the head leaves the park and enters the ready list once its
+       hazards are clear
+\-     the head is dispatched, takes the frame in the modify slot and
+       completes; its exit sets the pending bit again, so the next head
+       is retried and takes the next frame when one is offered
+=====  ==================================================================

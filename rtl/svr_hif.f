@@ -5,6 +5,7 @@ rtl/hif/svr_hif_pool.sv
 rtl/hif/svr_hif_adm.sv
 rtl/hif/svr_hif_haz.sv
 rtl/hif/svr_hif_rdy.sv
+rtl/hif/svr_hif_frame_wait.sv
 rtl/hif/svr_hif_grant.sv
 rtl/hif/svr_hif_disp.sv
 rtl/hif/svr_hif_rob.sv

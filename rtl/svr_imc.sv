@@ -168,6 +168,8 @@ module svr_imc
   logic                  mdc_hif_nack_valid;
   svr_nack_t             mdc_hif_nack;
   logic                  mdc_hif_wake;
+  logic [NumWrTrk-1:0]   hif_mdc_frame_head;
+  logic [NumPart-1:0]    hif_mdc_frame_wait;
 
   // copy engines and the sweep into svr_mdc
   logic      [NumEng-1:0] eng_mdc_valid;
@@ -208,7 +210,7 @@ module svr_imc
   logic      [NumFreeSrc-1:0]          free_valid;
   logic      [NumFreeSrc-1:0]          free_ready;
   svr_free_t [NumFreeSrc-1:0]          free;
-  logic                                alloc_hif_wake;
+  logic [NumPart-1:0]                  alloc_hif_wake;
   logic [NumPart-1:0]                  alloc_tier_freed;
   logic [NumPart-1:0][FrameCntW-1:0]   alloc_used_frames;
   logic [NumPart-1:0][PoolCntW-1:0]    alloc_used_chunks;
@@ -337,6 +339,8 @@ module svr_imc
     .msch_hif_wcredit_valid_i (msch_hif_wcredit_valid),
     .msch_hif_wcredit_part_i  (msch_hif_wcredit_part),
     .alloc_hif_wake_i         (alloc_hif_wake),
+    .hif_mdc_frame_head_o     (hif_mdc_frame_head),
+    .hif_mdc_frame_wait_o     (hif_mdc_frame_wait),
     .eng_hif_fence_req_i      (eng_hif_fence_req),
     .hif_eng_fence_done_o     (hif_eng_fence_done),
     .hif_qos_want_o           (hif_qos_want),
@@ -396,6 +400,8 @@ module svr_imc
     .mdc_hif_nack_valid_o     (mdc_hif_nack_valid),
     .mdc_hif_nack_o           (mdc_hif_nack),
     .mdc_hif_wake_o           (mdc_hif_wake),
+    .hif_mdc_frame_head_i     (hif_mdc_frame_head),
+    .hif_mdc_frame_wait_i     (hif_mdc_frame_wait),
     .mdc_msch_valid_o         (mdc_msch_valid),
     .mdc_msch_ready_i         (mdc_msch_ready),
     .mdc_msch_req_o           (mdc_msch_req),

@@ -44,7 +44,7 @@ module tb_alloc;
   logic           [NumFreeSrc-1:0]            free_valid;
   logic           [NumFreeSrc-1:0]            free_ready;
   svr_free_t      [NumFreeSrc-1:0]            free;
-  logic                                        wake;
+  logic           [NumPart-1:0]               wake;
   logic           [NumPart-1:0]               frame_free;
   logic           [NumPart-1:0][FrameCntW-1:0] used_frames;
   logic           [NumPart-1:0][ PoolCntW-1:0] used_chunks;

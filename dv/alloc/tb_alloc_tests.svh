@@ -414,12 +414,12 @@ task automatic test_offer();
   wait_idle();
   if (|offer_valid) fail("offer with no frame left");
   if (|frame_free) fail("growth frame free with no frame left");
-  // a free of partition 1 brings its offer back with a wake
+  // a free of partition 1 brings its offer back with a wake of partition 1
   wakes = 0;
   free_some(0, PoolFrame, 1, 1);
   for (int c = 0; c < 100; c++) begin
     @(posedge clk);
-    wakes += int'(wake);
+    wakes += int'(wake[1]);
   end
   if (!offer_valid[1] || wakes == 0) fail("no offer or wake after a free");
   if (frame_free[1:0] != 2'b11) fail("free growth frames after a shared free");

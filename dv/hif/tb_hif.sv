@@ -76,7 +76,9 @@ module tb_hif;
   logic [PartW-1:0] wcredit_part;
   logic [NumEng-1:0] fence_req;
   logic [NumEng-1:0] fence_done;
-  logic        alloc_wake;
+  logic [NumPart-1:0] alloc_wake;
+  logic [NumWrTrk-1:0] frame_head;
+  logic [NumPart-1:0] frame_wait;
   logic [NumPart-1:0] want;
   logic        err_valid;
   svr_err_t    err;
@@ -141,6 +143,8 @@ module tb_hif;
     .mdc_hif_nack_i          (nack),
     .mdc_hif_wake_i          (wake),
     .alloc_hif_wake_i        (alloc_wake),
+    .hif_mdc_frame_head_o    (frame_head),
+    .hif_mdc_frame_wait_o    (frame_wait),
     .ldec_hif_rd_valid_i     (ldec_rd_valid),
     .ldec_hif_rd_i           (ldec_rd),
     .ldec_hif_wr_valid_i     (ldec_wr_valid),

@@ -23,6 +23,9 @@
   int p_two_beat = 50;
   bit nack_first_only = 1'b0;
   int watchdog_limit = 4000;
+  // every tiered write needs a frame, which the back end hands out as
+  // svr_mdc does, under the claim of the oldest write parked for one
+  bit frame_mode = 1'b0;
 
   // ==========================================================================
   // Traffic and expectation records
@@ -179,6 +182,18 @@
   bit      allow_toggle = 1'b0;
   longint  allow_low_since[NumPart];
   logic [63:0] stall_hist = '0;
+
+  // frame mode: free frames, writes parked for a frame in order of their
+  // first NackFrame, and the wake of a frame freed to a partition
+  int      frames_free[NumPart];
+  int      fw_order[NumPart][$];
+  bit      fw_parked[int];
+  longint  fw_release_t[NumPart];
+  logic [NumPart-1:0] frame_wake_set = '0;
+  int      cnt_frame_take = 0;
+  int      cnt_frame_claim = 0;
+  int      cnt_frame_behind = 0;
+  int      fw_gap_max = 0;
 
   function automatic void fail(string msg);
     $display("TEST FAILED: %s: %s (cycle %0d)", test_name, msg, cyc);
@@ -600,7 +615,7 @@
       ldec_wr_valid <= 1'b0;
       wcredit_valid <= 1'b0;
       wake <= 1'b0;
-      alloc_wake <= 1'b0;
+      alloc_wake <= '0;
     end else begin
       model_tick();
     end
@@ -770,14 +785,45 @@
     for (int i = 0; i < be_q.size(); i++) begin
       if (be_q[i].st == 0 && be_q[i].t_eff <= cyc) begin
         bit first_try;
+        bit frame_nack;
         if (be_q[i].op.op == LopRead) first_try = ro[rd_trk[be_q[i].op.trk]].t_nack == -1;
         else first_try = wo[wr_trk[WrTrkW'(be_q[i].op.trk)]].t_nack == -1;
-        if (chance(p_nack) && (!nack_first_only || first_try)) begin
+        frame_nack = 1'b0;
+        if (frame_mode && be_q[i].op.op == LopWrite && be_q[i].op.mode == ModeTiered) begin
+          int p = int'(be_q[i].op.part);
+          int wkey = wr_trk[WrTrkW'(be_q[i].op.trk)];
+          // the NACK presented now covers the cycle before svr_hif shows it
+          bit claim = !frame_head[WrTrkW'(be_q[i].op.trk)] &&
+                      (frame_wait[p] || (nack_valid && nack.cause == NackFrame && int'(nack.part) == p));
+          if (frames_free[p] > 0 && !claim) begin
+            if (fw_order[p].size() > 0 && fw_order[p][0] != wkey)
+              fail($sformatf("write %0d of partition %0d took a frame ahead of parked write %0d",
+                             wkey, p, fw_order[p][0]));
+            if (fw_order[p].size() > 0) begin
+              void'(fw_order[p].pop_front());
+              if (int'(cyc - fw_release_t[p]) > fw_gap_max) fw_gap_max = int'(cyc - fw_release_t[p]);
+              fw_release_t[p] = cyc;
+              cnt_frame_behind++;
+            end
+            fw_parked.delete(wkey);
+            frames_free[p]--;
+            cnt_frame_take++;
+          end else begin
+            if (frames_free[p] > 0) cnt_frame_claim++;
+            frame_nack = 1'b1;
+          end
+        end
+        if (frame_nack || (chance(p_nack) && (!nack_first_only || first_try))) begin
           if (!n_nack_valid) begin
             n_nack_valid = 1'b1;
             n_nack.op = be_q[i].op.op;
             n_nack.trk = be_q[i].op.trk;
             n_nack.part = be_q[i].op.part;
+            n_nack.cause = frame_nack ? NackFrame : NackMshr;
+            if (frame_nack && !fw_parked.exists(wr_trk[WrTrkW'(be_q[i].op.trk)])) begin
+              fw_parked[wr_trk[WrTrkW'(be_q[i].op.trk)]] = 1'b1;
+              fw_order[be_q[i].op.part].push_back(wr_trk[WrTrkW'(be_q[i].op.trk)]);
+            end
             if (be_q[i].op.op == LopRead) ro[rd_trk[be_q[i].op.trk]].t_nack = cyc;
             else wo[wr_trk[WrTrkW'(be_q[i].op.trk)]].t_nack = cyc;
             if (be_q[i].op.op == LopWrite) begin
@@ -884,7 +930,9 @@
     ldec_wr <= n_wr;
     // a forced wake comes from svr_mdc or from svr_alloc in turn
     wake <= chance(p_wake) || (wake_force && !wake_from_alloc);
-    alloc_wake <= chance(p_wake) || (wake_force && wake_from_alloc);
+    alloc_wake <= ((chance(p_wake) || (wake_force && wake_from_alloc)) ?
+                   NumPart'(1) << rnd(0, NumPart - 1) : '0) | frame_wake_set;
+    frame_wake_set = '0;
     if (wake_force) begin
       wake_src_alloc = wake_from_alloc;
       wake_from_alloc = !wake_from_alloc;

@@ -628,6 +628,49 @@
              credit_peak[0], credit_peak[1], credit_peak[2]);
   endtask
 
+  // Writes parked for a frame take freed frames oldest first, and a new
+  // write of the partition parks behind them. Frames are freed one or two
+  // at a time, well inside the parking timer, so a head that misses its
+  // wake shows as a long gap.
+  task automatic test_frame_order();
+    frame_mode = 1'b1;
+    p_aw = 100;
+    p_w = 100;
+    lat_min = 2;
+    lat_max = 20;
+    for (int p = 0; p < NumPart; p++) begin
+      frames_free[p] = 0;
+      fw_release_t[p] = 0;
+    end
+    fork
+      begin
+        for (int i = 0; i < 200; i++) begin
+          push_write(rnd(0, 7), region_addr(2, 16, 64), 0, 6, 1, rnd(0, 1), 0);
+          if (chance(30)) push_read(rnd(0, 7), region_addr(0, 8, 64), 0, 6, 1, rnd(0, 1));
+          if (chance(8)) wait_cycles(rnd(100, 600));
+        end
+      end
+      begin
+        wait_cycles(300);
+        while (outstanding()) begin
+          int p = rnd(0, 1);
+          if (frames_free[p] == 0 && fw_order[p].size() > 0) fw_release_t[p] = cyc;
+          frames_free[p] += chance(20) ? 2 : 1;
+          frame_wake_set[p] = 1'b1;
+          wait_cycles(rnd(30, 160));
+        end
+      end
+    join
+    drain(400000);
+    if (fw_order[0].size() + fw_order[1].size() != 0) fail("writes still parked after the drain");
+    if (cnt_frame_behind < 40) fail($sformatf("only %0d frames went to parked writes", cnt_frame_behind));
+    if (cnt_frame_claim == 0) fail("no write was refused for an older parked one");
+    if (fw_gap_max > 300)
+      fail($sformatf("a parked head took its frame %0d cycles after it was freed", fw_gap_max));
+    $display("MEASURE %s: %0d frames taken, %0d by parked heads, %0d refusals behind a parked write, longest wait %0d cycles",
+             test_name, cnt_frame_take, cnt_frame_behind, cnt_frame_claim, fw_gap_max);
+  endtask
+
   task automatic test_random();
     allow_toggle = 1'b1;
     p_nack = 10;
@@ -721,6 +764,7 @@
   `SVR_HIF_TEST("hif_random",       test_random())
   `SVR_HIF_TEST("hif_share",        test_share())
   `SVR_HIF_TEST("hif_tier_credit",  test_tier_credit())
+  `SVR_HIF_TEST("hif_frame_order",  test_frame_order())
 
   // ==========================================================================
   // Run control

@@ -76,6 +76,8 @@ module tb_mdc;
   logic                                      rpk_valid;
   svr_pgref_t                                rpk_pg;
   logic          [NumPart-1:0]               capfail;
+  logic          [NumWrTrk-1:0]              frame_head;
+  logic          [NumPart-1:0]               frame_wait;
 
   svr_mdc u_dut (
     .clk_i                 (clk),
@@ -89,6 +91,8 @@ module tb_mdc;
     .mdc_hif_nack_valid_o  (nack_valid),
     .mdc_hif_nack_o        (nack),
     .mdc_hif_wake_o        (wake),
+    .hif_mdc_frame_head_i  (frame_head),
+    .hif_mdc_frame_wait_i  (frame_wait),
     .mdc_msch_valid_o      (msch_valid),
     .mdc_msch_ready_i      (msch_ready),
     .mdc_msch_req_o        (msch_req),
@@ -789,6 +793,8 @@ module tb_mdc;
     append_ok    = '1;
     lapfail      = '0;
     capfail      = '0;
+    frame_head   = '0;
+    frame_wait   = '0;
     for (int p = 0; p < NumPart; p++) begin
       part_cfg[p] = '0;
       part_cfg[p].mshr_max = 5'd16;

@@ -56,11 +56,14 @@
     int     p;
     bit     counted;
     bit     sample;
+    bit     claim;
     line    = int'(c.lop.line);
     old_cls = int'(d.cls[line]);
     new_cls = int'(c.cmp.cls);
     p       = int'(c.lop.part);
     sample  = pool_cfg.sample == 0;
+    // an older write of the partition parked for a frame claims the offer
+    claim   = frame_wait[p] && !frame_head[WrTrkW'(c.lop.trk)];
     e       = '{place: PlaceNone, cls: '0, slot: '0, resp: RespOkay, err: ErrNone, nack: 0,
                 cause: NackMshr, d: d, take: 0, append: 0, force_frame: 0, repack: 0,
                 promote: 0, dirty: 0};
@@ -94,7 +97,7 @@
       end else if (locked) begin
         e.nack  = 1;
         e.cause = NackMove;
-      end else if (frame_valid[p] && append_ok[p]) begin
+      end else if (frame_valid[p] && append_ok[p] && !claim) begin
         e.d            = '0;
         e.d.tier       = 1;
         e.d.part       = PartW'(p);
@@ -111,7 +114,7 @@
         e.err  = ErrSpace;
       end else begin
         e.nack        = 1;
-        e.cause       = frame_valid[p] ? NackRing : NackFrame;
+        e.cause       = frame_valid[p] && !claim ? NackRing : NackFrame;
         e.force_frame = !frame_valid[p];
       end
     end else begin
@@ -220,7 +223,13 @@
   task automatic t_host(input svr_lop_e op, input logic [MemLineW-1:0] line,
                         input int unsigned idx, input int unsigned cls,
                         input int unsigned part = 0, input string what = "host op");
-    svr_cop_t    c;
+    t_host_op(t_op(op, line, idx, cls, part), what);
+  endtask
+
+  task automatic t_host_op(input svr_cop_t c, input string what);
+    logic [MemLineW-1:0] line;
+    int unsigned idx;
+    int unsigned part;
     t_exp_t      e;
     int          t;
     int unsigned takes0;
@@ -230,8 +239,10 @@
     int unsigned proms0;
     int unsigned start;
     bit          locked;
+    line    = c.lop.desc_line;
+    idx     = int'(c.lop.line);
+    part    = int'(c.lop.part);
     locked  = t_locked.exists(line);
-    c       = t_op(op, line, idx, cls, part);
     e       = t_model(c, tm[line], locked, locked && t_hold[line]);
     t       = int'(c.lop.trk);
     takes0  = take_count.exists(int'(part)) ? take_count[int'(part)] : 0;
@@ -504,6 +515,115 @@
     flush();
     foreach (tm[line]) if (mem_get(line) != tm[line]) fail($sformatf("DRAM descriptor %h", line));
     $display("tier_place: %0d outputs, %0d NACKs", outputs, nacks);
+  endtask
+
+  // ==========================================================================
+  // Frame claim of writes parked for a frame
+  // ==========================================================================
+  function automatic svr_cop_t t_op_trk(input logic [MemLineW-1:0] line, input int unsigned part,
+                                        input int unsigned trk);
+    svr_cop_t c;
+    c         = t_op(LopWrite, line, 3, 8, part);
+    c.lop.trk = TrkW'(trk);
+    return c;
+  endfunction
+
+  function automatic bit t_in_slot(input int unsigned trk);
+    return u_dut.m_valid_q && u_dut.m_req_q.cop.lop.trk == TrkW'(trk);
+  endfunction
+
+  // The test plays svr_hif, whose order shows a parked write two cycles
+  // after the NACK that parked it.
+  task automatic test_tier_frame_claim();
+    logic [MemLineW-1:0] pages[5];
+    logic [MemLineW-1:0] fresh[3];
+    svr_cop_t            burst[3];
+    int unsigned         takes0;
+    int unsigned         start;
+    t_setup();
+    for (int i = 0; i < 5; i++) begin
+      pages[i] = t_line(10 + i);
+      t_preset(pages[i], '0);
+    end
+
+    // two writes park, the older one is the head
+    t_host_op(t_op_trk(pages[0], 4, 40), "older write with no frame");
+    frame_wait[4]  = 1'b1;
+    frame_head[40] = 1'b1;
+    t_host_op(t_op_trk(pages[1], 4, 41), "second write with no frame");
+
+    // with a frame offered, a new write and the second parked write are
+    // refused, and another partition is not held back
+    frame_valid[4] = 1'b1;
+    frame_valid[7] = 1'b1;
+    t_host_op(t_op_trk(pages[2], 4, 42), "new write behind parked writes");
+    t_host_op(t_op_trk(pages[1], 4, 41), "second parked write with a frame offered");
+    t_host_op(t_op_trk(pages[3], 7, 43), "write of another partition");
+    frame_valid[7] = 1'b0;
+    if (tm[pages[1]].chunk[0] != '0 || tm[pages[2]].chunk[0] != '0)
+      fail("a younger write took the frame of the oldest parked write");
+
+    // the head takes the frame, then the next head takes the next one
+    t_host_op(t_op_trk(pages[0], 4, 40), "oldest parked write with a frame offered");
+    if (tm[pages[0]].chunk[0] != frame_ptr[4]) fail("the oldest parked write got no frame");
+    frame_head[40] = 1'b0;
+    frame_head[41] = 1'b1;
+    t_host_op(t_op_trk(pages[1], 4, 41), "next head with a frame offered");
+
+    // after a failed lap with no frame, the head and the writes behind it
+    // are refused alike
+    frame_head[41] = 1'b0;
+    frame_head[42] = 1'b1;
+    frame_valid[4] = 1'b0;
+    lapfail[4]     = 1'b1;
+    t_host_op(t_op_trk(pages[4], 4, 44), "write behind the head after a failed lap");
+    t_host_op(t_op_trk(pages[2], 4, 42), "head after a failed lap");
+    lapfail[4]     = 1'b0;
+    frame_head     = '0;
+    frame_wait     = '0;
+
+    // three first writes back to back: the frame appears in the cycle after
+    // the first is refused, before svr_hif shows it
+    for (int i = 0; i < 3; i++) begin
+      fresh[i] = t_line(20 + i);
+      t_preset(fresh[i], '0);
+      t_host(LopRead, fresh[i], 0, 0, 4, "read that caches an empty page");
+      burst[i] = t_op_trk(fresh[i], 4, 50 + i);
+    end
+    takes0 = take_count.exists(4) ? take_count[4] : 0;
+    fork
+      begin
+        do @(negedge clk); while (!t_in_slot(50));
+        @(negedge clk);
+        if (!t_in_slot(51)) fail("setup: second write not in the cycle after the first");
+        frame_valid[4] = 1'b1;
+        @(negedge clk);
+        if (!t_in_slot(52)) fail("setup: third write not two cycles after the first");
+        frame_wait[4]  = 1'b1;
+        frame_head[50] = 1'b1;
+      end
+      for (int i = 0; i < 3; i++) send(burst[i]);
+    join
+    start = cycle;
+    for (int i = 0; i < 3; i++) begin
+      while (!t_mop.exists(50 + i) && !t_nack.exists(50 + i)) begin
+        @(posedge clk);
+        if (cycle - start > 2000) fail("back-to-back writes: no answer");
+      end
+      if (!t_nack.exists(50 + i) || t_nack[50+i].cause != NackFrame)
+        fail($sformatf("back-to-back write %0d not parked for a frame", i));
+      t_nack.delete(50 + i);
+    end
+    if ((take_count.exists(4) ? take_count[4] : 0) != takes0)
+      fail("a write took the frame ahead of the one refused before it");
+    t_host_op(burst[0], "first of the back-to-back writes retried");
+    if (tm[fresh[0]].chunk[0] != frame_ptr[4]) fail("the first back-to-back write got no frame");
+    frame_valid[4] = 1'b0;
+    frame_head     = '0;
+    frame_wait     = '0;
+    flush();
+    foreach (tm[line]) if (mem_get(line) != tm[line]) fail($sformatf("DRAM descriptor %h", line));
+    $display("tier_frame_claim: %0d outputs, %0d NACKs", outputs, nacks);
   endtask
 
   // Page clear of a tiered page; the free is held off for a while to check

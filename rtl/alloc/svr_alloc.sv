@@ -35,7 +35,7 @@ module svr_alloc
     input  svr_free_t [NumFreeSrc-1:0] free_i,
 
     // wake and usage
-    output logic                               alloc_hif_wake_o,
+    output logic [NumPart-1:0]                 alloc_hif_wake_o,
     output logic [NumPart-1:0]                 alloc_tier_freed_o,
     output logic [NumPart-1:0][FrameCntW-1:0] alloc_used_frames_o,
     output logic [NumPart-1:0][ PoolCntW-1:0] alloc_used_chunks_o,
@@ -383,15 +383,15 @@ module svr_alloc
   // Wake on a new offer
   // ==========================================================================
   logic [NumPart-1:0] offer_valid_q;
-  logic               wake_q;
+  logic [NumPart-1:0] wake_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       offer_valid_q <= '0;
-      wake_q        <= 1'b0;
+      wake_q        <= '0;
     end else begin
       offer_valid_q <= offer_valid;
-      wake_q        <= |(offer_valid & ~offer_valid_q);
+      wake_q        <= offer_valid & ~offer_valid_q;
     end
   end
 

@@ -19,7 +19,7 @@ module svr_alloc_chk
     input logic      [NumFreeSrc-1:0]          free_valid_i,
     input logic      [NumFreeSrc-1:0]          free_ready_o,
     input svr_free_t [NumFreeSrc-1:0]          free_i,
-    input logic                                alloc_hif_wake_o,
+    input logic      [NumPart-1:0]             alloc_hif_wake_o,
     input logic                                csr_alloc_push_valid_i,
     input logic                                csr_alloc_push_ready_o,
     input svr_push_t                           csr_alloc_push_i,
@@ -152,7 +152,7 @@ module svr_alloc_chk
 
   a_wake_rise :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    alloc_hif_wake_o |-> $past(|(alloc_mdc_frame_valid_o & ~$past(alloc_mdc_frame_valid_o))))
+    alloc_hif_wake_o == $past(alloc_mdc_frame_valid_o & ~$past(alloc_mdc_frame_valid_o)))
   else $fatal(1, "%m: a_wake_rise");
 
 endmodule

@@ -74,18 +74,20 @@ module svr_hif
     output svr_wdata_t hif_lcmp_wdata_o,
 
     // returns
-    input logic                  mdc_hif_nack_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // every cause parks the tracker alike
-    input svr_nack_t             mdc_hif_nack_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic                  mdc_hif_wake_i,
-    input logic                  alloc_hif_wake_i,
-    input logic                  ldec_hif_rd_valid_i,
-    input svr_hrd_t              ldec_hif_rd_i,
-    input logic                  ldec_hif_wr_valid_i,
-    input svr_hwr_t              ldec_hif_wr_i,
-    input logic                  msch_hif_wcredit_valid_i,
-    input logic      [PartW-1:0] msch_hif_wcredit_part_i,
+    input logic                    mdc_hif_nack_valid_i,
+    input svr_nack_t               mdc_hif_nack_i,
+    input logic                    mdc_hif_wake_i,
+    input logic      [NumPart-1:0] alloc_hif_wake_i,
+    input logic                    ldec_hif_rd_valid_i,
+    input svr_hrd_t                ldec_hif_rd_i,
+    input logic                    ldec_hif_wr_valid_i,
+    input svr_hwr_t                ldec_hif_wr_i,
+    input logic                    msch_hif_wcredit_valid_i,
+    input logic      [  PartW-1:0] msch_hif_wcredit_part_i,
+
+    // writes parked for a frame, oldest first per partition
+    output logic [NumWrTrk-1:0] hif_mdc_frame_head_o,
+    output logic [ NumPart-1:0] hif_mdc_frame_wait_o,
 
     // read fences of the copy engines
     input  logic [NumEng-1:0] eng_hif_fence_req_i,
@@ -423,8 +425,12 @@ module svr_hif
   logic [NumRdTrk-1:0][RegionW-1:0] rd_region;
   logic [NumWrTrk-1:0][RegionW-1:0] wr_region;
   logic wake;
+  logic [NumWrTrk-1:0] wr_wake;
+  logic [NumWrTrk-1:0] wr_parked;
+  logic [NumWrTrk-1:0] frame_member;
+  logic [NumWrTrk-1:0] frame_wake;
 
-  assign wake = mdc_hif_wake_i || alloc_hif_wake_i;
+  assign wake = mdc_hif_wake_i || (|alloc_hif_wake_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -456,9 +462,12 @@ module svr_hif
       .requeue_i     ('0),
       .nack_i        (nack_rd),
       .nack_idx_i    (nack_idx),
-      .wake_i        (wake),
+      .wake_i        ({NumRdTrk{wake}}),
       .now_i         (now_q),
       .hold_i        (csr_hif_region_hold_i),
+      /* verilator lint_off PINCONNECTEMPTY */  // reads have no frame-wait order
+      .parked_o      (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .region_o      (rd_region)
   );
 
@@ -484,11 +493,42 @@ module svr_hif
       .requeue_i     (wr_merged),
       .nack_i        (nack_wr),
       .nack_idx_i    (WrTrkW'(nack_idx)),
-      .wake_i        (wake),
+      .wake_i        (wr_wake),
       .now_i         (now_q),
       .hold_i        (csr_hif_region_hold_i),
+      .parked_o      (wr_parked),
       .region_o      (wr_region)
   );
+
+  // ==========================================================================
+  // Frame-wait order
+  // ==========================================================================
+  // Writes parked for a frame wake only as the head of their partition, so
+  // a freed frame reaches the oldest of them. The others retry on the timer.
+  svr_hif_frame_wait #(
+      .NumTrk(NumWrTrk)
+  ) u_frame_wait (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .nack_i      (nack_wr),
+      .nack_idx_i  (WrTrkW'(nack_idx)),
+      .nack_part_i (mdc_hif_nack_i.part),
+      .nack_cause_i(mdc_hif_nack_i.cause),
+      .done_i      (wr_done),
+      .mdc_wake_i  (mdc_hif_wake_i),
+      .frame_wake_i(alloc_hif_wake_i),
+      .parked_i    (wr_parked),
+      .member_o    (frame_member),
+      .head_o      (hif_mdc_frame_head_o),
+      .wait_o      (hif_mdc_frame_wait_o),
+      .wake_o      (frame_wake)
+  );
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumWrTrk; t++) begin
+      wr_wake[t] = frame_member[t] ? frame_wake[t] : wake;
+    end
+  end
 
   // ==========================================================================
   // Dispatcher

@@ -84,7 +84,15 @@ module svr_hif_chk
     input logic [NumRdTrk-1:0]               rd_in_flight,
     input logic [NumRdTrk-1:0]               rd_free,
     input logic [NumWrTrk-1:0]               wr_in_flight,
-    input logic [NumWrTrk-1:0]               wr_free
+    input logic [NumWrTrk-1:0]               wr_free,
+
+    // frame-wait order
+    input logic                mdc_hif_nack_valid_i,
+    input svr_nack_t           mdc_hif_nack_i,
+    input logic [NumWrTrk-1:0] frame_member,
+    input logic [NumWrTrk-1:0] frame_head,
+    input logic [ NumPart-1:0] frame_wait,
+    input logic [NumWrTrk-1:0] frame_wake
 );
 
   localparam int unsigned SeqW = 32;
@@ -317,6 +325,76 @@ module svr_hif_chk
     end
   end
 
+  // ==========================================================================
+  // Frame-wait order against a ghost
+  // ==========================================================================
+  // The ghost numbers each write at its first NackFrame and drops it a
+  // cycle after its completion. The head of a partition is its member with
+  // the lowest number.
+  logic [NumWrTrk-1:0] g_fw_member_q;
+  logic [NumWrTrk-1:0][SeqW-1:0] g_fw_seq_q;
+  logic [NumWrTrk-1:0][PartW-1:0] g_fw_part_q;
+  logic [NumWrTrk-1:0] g_fw_head;
+  logic [NumPart-1:0] g_fw_wait;
+  logic g_fw_nack;
+  logic [WrTrkW-1:0] g_fw_idx;
+  logic [NumWrTrk-1:0] g_fw_done_q;
+
+  assign g_fw_nack = mdc_hif_nack_valid_i && mdc_hif_nack_i.op != LopRead;
+  assign g_fw_idx  = WrTrkW'(mdc_hif_nack_i.trk);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      g_fw_member_q <= '0;
+      g_fw_done_q   <= '0;
+    end else begin
+      g_fw_done_q   <= wr_done;
+      g_fw_member_q <= g_fw_member_q & ~g_fw_done_q;
+      if (g_fw_nack && mdc_hif_nack_i.cause inside {NackMove, NackRepack}) begin
+        g_fw_member_q[g_fw_idx] <= 1'b0;
+      end
+      if (g_fw_nack && mdc_hif_nack_i.cause == NackFrame) begin
+        g_fw_member_q[g_fw_idx] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (g_fw_nack && mdc_hif_nack_i.cause == NackFrame && !g_fw_member_q[g_fw_idx]) begin
+      g_fw_seq_q[g_fw_idx]  <= seq_q;
+      g_fw_part_q[g_fw_idx] <= mdc_hif_nack_i.part;
+    end
+  end
+
+  always_comb begin
+    g_fw_wait = '0;
+    for (int unsigned t = 0; t < NumWrTrk; t++) begin
+      g_fw_head[t] = g_fw_member_q[t];
+      for (int unsigned j = 0; j < NumWrTrk; j++) begin
+        if (j != t && g_fw_member_q[j] && g_fw_part_q[j] == g_fw_part_q[t] &&
+            g_fw_seq_q[j] < g_fw_seq_q[t]) begin
+          g_fw_head[t] = 1'b0;
+        end
+      end
+      if (g_fw_member_q[t]) begin
+        g_fw_wait[g_fw_part_q[t]] = 1'b1;
+      end
+    end
+  end
+
+  a_frame_member :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_member == g_fw_member_q);
+
+  a_frame_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_head == g_fw_head);
+
+  a_frame_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_wait == g_fw_wait);
+
+  // a member wakes only as the head
+  a_frame_wake :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (frame_wake & ~frame_head) == '0);
+
 `ifndef SVR_FORMAL
   // with the minimums unchanged for a cycle, the check is exact
   a_rd_reserve_exact :
@@ -448,5 +526,11 @@ bind svr_hif svr_hif_chk u_chk (
     .rd_in_flight        (u_disp.rd_flight_q),
     .rd_free             (u_pool_rd.free_q),
     .wr_in_flight        (u_disp.wr_flight_q),
-    .wr_free             (u_pool_wr.free_q)
+    .wr_free             (u_pool_wr.free_q),
+    .mdc_hif_nack_valid_i(mdc_hif_nack_valid_i),
+    .mdc_hif_nack_i      (mdc_hif_nack_i),
+    .frame_member        (frame_member),
+    .frame_head          (hif_mdc_frame_head_o),
+    .frame_wait          (hif_mdc_frame_wait_o),
+    .frame_wake          (frame_wake)
 );

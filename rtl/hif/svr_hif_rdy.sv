@@ -34,11 +34,12 @@ module svr_hif_rdy
     input  logic [ NumTrk-1:0]           requeue_i,
 
     // parking
-    input logic                 nack_i,
-    input logic [     IdxW-1:0] nack_idx_i,
-    input logic                 wake_i,
-    input logic [          9:0] now_i,
-    input logic [NumRegion-1:0] hold_i,
+    input  logic                 nack_i,
+    input  logic [     IdxW-1:0] nack_idx_i,
+    input  logic [   NumTrk-1:0] wake_i,
+    input  logic [          9:0] now_i,
+    input  logic [NumRegion-1:0] hold_i,
+    output logic [   NumTrk-1:0] parked_o,
 
     output logic [NumTrk-1:0][RegionW-1:0] region_o
 );
@@ -232,7 +233,7 @@ module svr_hif_rdy
       for (int unsigned t = 0; t < NumTrk; t++) begin
         case (loc_q[t])
           LocPark: begin
-            if (wake_i || park_time_q[t] == now_i) begin
+            if (wake_i[t] || park_time_q[t] == now_i) begin
               loc_q[t] <= LocIdle;
             end
           end
@@ -257,7 +258,7 @@ module svr_hif_rdy
           loc_q[t] <= LocIdle;
         end
         if (nack_sel[t]) begin
-          loc_q[t] <= wake_i ? LocIdle : LocPark;
+          loc_q[t] <= wake_i[t] ? LocIdle : LocPark;
         end
         if (done_i[t]) begin
           need_q[t] <= 1'b0;
@@ -285,6 +286,12 @@ module svr_hif_rdy
     for (int unsigned p = 0; p < NumPart; p++) begin
       nonempty_o[p] = nonempty_q[p] || (fast_valid && fast_part == PartW'(p));
       head_o[p]     = nonempty_q[p] ? head_q[p] : fast_idx;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTrk; t++) begin
+      parked_o[t] = loc_q[t] == LocPark;
     end
   end
 

@@ -23,6 +23,8 @@ module svr_mdc
     output logic      mdc_hif_nack_valid_o,
     output svr_nack_t mdc_hif_nack_o,
     output logic      mdc_hif_wake_o,
+    input  logic [NumWrTrk-1:0] hif_mdc_frame_head_i,
+    input  logic [ NumPart-1:0] hif_mdc_frame_wait_i,
 
     // svr_msch
     output logic       mdc_msch_valid_o,
@@ -728,6 +730,16 @@ module svr_mdc
   // ==========================================================================
   // Modify slot
   // ==========================================================================
+  // A frame offer is claimed by the oldest write of the partition parked for
+  // a frame. The NACK register covers the cycle before svr_hif enters a
+  // write that was just refused.
+  logic frame_claim;
+
+  assign frame_claim = !hif_mdc_frame_head_i[m_req_q.cop.lop.trk[WrTrkW-1:0]] &&
+                       (hif_mdc_frame_wait_i[m_req_q.cop.lop.part] ||
+                        (nack_valid_q && nack_q.cause == NackFrame &&
+                         nack_q.part == m_req_q.cop.lop.part));
+
   svr_mdc_mod u_mod (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
@@ -757,6 +769,7 @@ module svr_mdc
       .tier_mdc_append_ok_i    (tier_mdc_append_ok_i),
       .tier_mdc_lapfail_i      (tier_mdc_lapfail_i),
       .rpk_mdc_capfail_i       (rpk_mdc_capfail_i),
+      .frame_claim_i           (frame_claim),
       .promote_i               (csr_mdc_pool_i.promote),
       .m_wr_o                  (m_wr),
       .m_new_desc_o            (m_new_desc),

@@ -43,6 +43,11 @@ module svr_mdc_chk
     input logic                                     mdc_alloc_frame_take_o,
     input logic       [     PartW-1:0]              mdc_alloc_frame_part_o,
     input logic       [   NumPart-1:0]              alloc_mdc_frame_valid_i,
+    input logic       [  NumWrTrk-1:0]              hif_mdc_frame_head_i,
+    input logic       [   NumPart-1:0]              hif_mdc_frame_wait_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the tracker is checked
+    input mdc_req_t                                 m_req_q,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                                     mdc_tier_append_valid_o,
     input svr_pgref_t                               mdc_tier_append_o,
     input logic       [   NumPart-1:0]              tier_mdc_append_ok_i,
@@ -145,6 +150,14 @@ module svr_mdc_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mdc_alloc_frame_take_o |-> alloc_mdc_frame_valid_i[mdc_alloc_frame_part_o])
   else $fatal(1, "%m: a_take_offered");
+
+  // while writes of a partition are parked for a frame, only the oldest
+  // takes one
+  a_take_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mdc_alloc_frame_take_o && hif_mdc_frame_wait_i[mdc_alloc_frame_part_o] |->
+      hif_mdc_frame_head_i[m_req_q.cop.lop.trk[WrTrkW-1:0]])
+  else $fatal(1, "%m: a_take_head");
 
   a_append_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -44,6 +44,7 @@ module svr_mdc_mod
     input logic [NumPart-1:0]                tier_mdc_append_ok_i,
     input logic [NumPart-1:0]                tier_mdc_lapfail_i,
     input logic [NumPart-1:0]                rpk_mdc_capfail_i,
+    input logic                              frame_claim_i,
     input logic [   HotW-1:0]                promote_i,
 
     // descriptor update, output and NACK
@@ -127,6 +128,7 @@ module svr_mdc_mod
       .append_ok_i  (tier_mdc_append_ok_i[m_req_i.cop.lop.part]),
       .lapfail_i    (tier_mdc_lapfail_i[m_req_i.cop.lop.part]),
       .capfail_i    (rpk_mdc_capfail_i[m_desc_i.part]),
+      .frame_claim_i(frame_claim_i),
       .frame_wait_i (frame_wait_q[m_desc_i.part]),
       .own_lapfail_i(tier_mdc_lapfail_i[m_desc_i.part]),
       .promote_i    (promote_i),

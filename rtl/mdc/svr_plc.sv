@@ -21,6 +21,7 @@ module svr_plc
     input logic                 frame_valid_i,
     input logic [ChunkPtrW-1:0] frame_i,
     input logic                 append_ok_i,
+    input logic                 frame_claim_i,
     input logic                 lapfail_i,
     input logic                 capfail_i,
     input logic                 frame_wait_i,
@@ -172,7 +173,7 @@ module svr_plc
       end else if (locked_i) begin
         nack_o       = 1'b1;
         nack_cause_o = NackMove;
-      end else if (frame_valid_i && append_ok_i) begin
+      end else if (frame_valid_i && append_ok_i && !frame_claim_i) begin
         d                    = '0;
         d.tier               = 1'b1;
         d.part               = op_i.lop.part;
@@ -191,8 +192,9 @@ module svr_plc
         mop_o.resp = RespSlverr;
         mop_o.err  = ErrSpace;
       end else begin
+        // a write behind an older parked one parks as well
         nack_o       = 1'b1;
-        nack_cause_o = frame_valid_i ? NackRing : NackFrame;
+        nack_cause_o = frame_valid_i && !frame_claim_i ? NackRing : NackFrame;
         force_o      = !frame_valid_i;
       end
     end else begin
