@@ -293,7 +293,11 @@ FIFO in commit order. The oldest head among the client FIFOs moves to an
 old slot, which offers it ahead of the select. The slot is refilled in the
 cycle its entry launches, so aged entries can launch back to back, oldest
 first. An aged entry may still launch through the select, and it is then
-dropped from its FIFO. ``age_max`` must be written only while the queues
+dropped from its FIFO when it reaches the head. Such stale words can fill a
+FIFO, and an entry is then marked aged only when its FIFO has room again,
+so every aged entry is held in its FIFO or in the old slot. Both queues use
+one block for their FIFOs and old slot (``svr_msch_age``), and its checker
+asserts this rule. ``age_max`` must be written only while the queues
 are empty, because a change under traffic can age several entries of one
 client in one cycle, and those enter the FIFO lowest entry first.
 

@@ -2,7 +2,7 @@
 rtl/hif/svr_hif_chk.sv
 rtl/csr/svr_csr_chk.sv
 -f rtl/svr_mdc_chk.f
-rtl/msch/svr_msch_chk.sv
+-f rtl/svr_msch_chk.f
 rtl/lcmp/svr_lcmp_chk.sv
 rtl/ldec/svr_ldec_chk.sv
 -f rtl/svr_alloc_chk.f

@@ -2,7 +2,9 @@ rtl/msch/svr_msch_pkg.sv
 rtl/msch/svr_msch_alloc.sv
 rtl/msch/svr_msch_sel.sv
 rtl/msch/svr_msch_enq.sv
+rtl/msch/svr_msch_age.sv
 rtl/msch/svr_msch_rdq.sv
+rtl/msch/svr_msch_wdata.sv
 rtl/msch/svr_msch_wrq.sv
 rtl/msch/svr_msch_issue.sv
 rtl/msch/svr_msch_ret.sv

@@ -155,18 +155,21 @@ module svr_hif_disp
 
   // Write-class operations still in the fetch and check stages count as
   // taken, because their credits are only taken at the check stage.
+  function automatic logic [CreditW:0] pipe_credits(input logic valid, input logic write,
+                                                    input logic two);
+    return valid && write ? (CreditW + 1)'(two) + 1'b1 : '0;
+  endfunction
+
   always_comb begin
     logic [CreditW:0] pipe_total;
     logic [CreditW:0] pipe_part;
     logic [CreditW:0] need;
     logic [CreditW:0] share;
-    pipe_total = (d1_valid_q && d1_wr_q ? (CreditW + 1)'(d1_two_q) + 1'b1 : '0)
-               + (d2_valid_q && d2_wr_q ? (CreditW + 1)'(d2_two_q) + 1'b1 : '0);
+    pipe_total = pipe_credits(d1_valid_q, d1_wr_q, d1_two_q) +
+        pipe_credits(d2_valid_q, d2_wr_q, d2_two_q);
     for (int unsigned p = 0; p < NumPart; p++) begin
-      pipe_part = (d1_valid_q && d1_wr_q && d1_part_q == PartW'(p) ?
-                   (CreditW + 1)'(d1_two_q) + 1'b1 : '0)
-                + (d2_valid_q && d2_wr_q && d2_part_q == PartW'(p) ?
-                   (CreditW + 1)'(d2_two_q) + 1'b1 : '0);
+      pipe_part = pipe_credits(d1_valid_q && d1_part_q == PartW'(p), d1_wr_q, d1_two_q) +
+          pipe_credits(d2_valid_q && d2_part_q == PartW'(p), d2_wr_q, d2_two_q);
       need  = (CreditW + 1)'(head_two[p]) + 1'b1;
       share = (CreditW + 1)'(part_cfg_i[p].wq_max);
       if (head_two[p] && part_cfg_i[p].wq_max == (WrTrkW + 1)'(1)) begin

@@ -359,122 +359,27 @@ module svr_msch_rdq
   // entries enter its FIFO in commit order. The oldest head of the client
   // FIFOs is offered ahead of the select. A head that issued through the
   // select is dropped from its FIFO.
-  logic                             old_valid_q;
-  logic [RdIdxW-1:0]                old_idx_q;
-  logic [NumClient-1:0]             head_valid;
-  logic [NumClient-1:0][RdIdxW-1:0] head_idx;
-  logic [NumClient-1:0][  AgeW-1:0] head_age;
+  logic [RdqDepth-1:0] ripe;
+  logic                old_valid;
+  logic [  RdIdxW-1:0] old_idx;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // a client may have no read entries
-  logic [NumClient-1:0] take;
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign ripe = old_q & ~aged_q & ~fwd_q & ~issued_q;
 
-  // FIFO words and head lookups use the index within the client's range
-  for (genvar c = 0; c < NumClient; c++) begin : g_age
-    if (RdSize[c] == 0) begin : g_none
-      assign head_valid[c] = 1'b0;
-      assign head_idx[c]   = '0;
-      assign head_age[c]   = '0;
-    end else begin : g_range
-      localparam int unsigned LocalW = RdSize[c] > 1 ? $clog2(RdSize[c]) : 1;
-
-      logic [RdSize[c]-1:0]           ripe;
-      logic [RdSize[c]-1:0]           set_local;
-      logic [RdSize[c]-1:0]           aged_local;
-      logic [RdSize[c]-1:0][AgeW-1:0] age_local;
-      logic                           push;
-      logic [   LocalW-1:0]           push_idx;
-      logic                           fifo_ready;
-      logic                           fifo_valid;
-      logic [   LocalW-1:0]           fifo_head;
-      logic                           stale;
-
-      assign aged_local = aged_q[RdBase[c]+:RdSize[c]];
-      assign age_local  = age_q[RdBase[c]+:RdSize[c]];
-      assign ripe = old_q[RdBase[c]+:RdSize[c]] & ~aged_local
-          & ~fwd_q[RdBase[c]+:RdSize[c]] & ~issued_q[RdBase[c]+:RdSize[c]];
-
-      // lowest ripe entry of the range
-      always_comb begin
-        push      = 1'b0;
-        push_idx  = '0;
-        set_local = '0;
-        for (int i = RdSize[c] - 1; i >= 0; i--) begin
-          if (ripe[i]) begin
-            push      = 1'b1;
-            push_idx  = LocalW'(i);
-            set_local = '0;
-            set_local[i] = fifo_ready;
-          end
-        end
-      end
-
-      assign aged_set[RdBase[c]+:RdSize[c]] = set_local;
-
-      /* verilator lint_off UNUSEDSIGNAL */  // occupancy is not needed
-      logic [$clog2(RdSize[c]+1)-1:0] fifo_count;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      svr_fifo #(
-          .Width(LocalW),
-          .Depth(RdSize[c])
-      ) u_age_fifo (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .in_valid_i (push),
-          .in_ready_o (fifo_ready),
-          .in_data_i  (push_idx),
-          .out_valid_o(fifo_valid),
-          .out_ready_i(stale || take[c]),
-          .out_data_o (fifo_head),
-          .count_o    (fifo_count)
-      );
-
-      assign stale         = fifo_valid && !aged_local[fifo_head];
-      assign head_valid[c] = fifo_valid && aged_local[fifo_head];
-      assign head_idx[c]   = RdIdxW'(RdBase[c] + int'(fifo_head));
-      assign head_age[c]   = age_local[fifo_head];
-    end
-  end
-
-  // The oldest live head moves to the old slot when the slot is empty,
-  // stale, or launched in this cycle, so that aged entries can launch in
-  // consecutive cycles. The lowest client wins a tie.
-  logic                 slot_free;
-  logic                 best_found;
-  logic [RdIdxW-1:0]    best_idx;
-  logic [NumClient-1:0] best_client;
-
-  assign slot_free = !old_valid_q || !aged_q[old_idx_q] || (launch_i && cand_old_o);
-
-  always_comb begin
-    logic [AgeW-1:0] best_age;
-    best_found  = 1'b0;
-    best_age    = '0;
-    best_idx    = '0;
-    best_client = '0;
-    for (int c = 0; c < NumClient; c++) begin
-      if (head_valid[c] && (!best_found || head_age[c] > best_age)) begin
-        best_found  = 1'b1;
-        best_age    = head_age[c];
-        best_idx    = head_idx[c];
-        best_client = '0;
-        best_client[c] = 1'b1;
-      end
-    end
-  end
-
-  assign take = slot_free ? best_client : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      old_valid_q <= 1'b0;
-      old_idx_q   <= '0;
-    end else if (slot_free) begin
-      old_valid_q <= best_found;
-      old_idx_q   <= best_idx;
-    end
-  end
+  svr_msch_age #(
+      .Depth(RdqDepth),
+      .Base (RdBase),
+      .Size (RdSize)
+  ) u_age (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ripe_i       (ripe),
+      .aged_i       (aged_q),
+      .age_i        (age_q),
+      .aged_set_o   (aged_set),
+      .slot_launch_i(launch_i && cand_old_o),
+      .old_valid_o  (old_valid),
+      .old_idx_o    (old_idx)
+  );
 
   // ==========================================================================
   // Candidate: second beat, then aged entry, then the select
@@ -483,7 +388,7 @@ module svr_msch_rdq
   logic old_ok;
 
   assign pair_ok = pair_valid_q && elig[pair_idx_q];
-  assign old_ok  = old_valid_q && elig[old_idx_q] && aged_q[old_idx_q];
+  assign old_ok  = old_valid && elig[old_idx] && aged_q[old_idx];
 
   always_comb begin
     cand_pair_o = 1'b0;
@@ -493,7 +398,7 @@ module svr_msch_rdq
       cand_valid_o = 1'b1;
       cand_pair_o  = 1'b1;
     end else if (old_ok) begin
-      cand_idx_o   = old_idx_q;
+      cand_idx_o   = old_idx;
       cand_valid_o = 1'b1;
       cand_old_o   = 1'b1;
     end else begin

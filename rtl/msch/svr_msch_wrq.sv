@@ -1,5 +1,5 @@
 // ============================================================================
-// svr_msch_wrq.sv : write queue entries, write data store and merges
+// svr_msch_wrq.sv : write queue entries, hazards and merges
 // ============================================================================
 
 module svr_msch_wrq
@@ -30,9 +30,7 @@ module svr_msch_wrq
     output logic [WrqDepth-1:0] cov_hi_o,
 
     // write data of the lanes other than the host, stored at acceptance
-    /* verilator lint_off UNUSEDSIGNAL */  // the host lane stores its line in stage E3
     input svr_msch_wline_t [NumClient-1:0] e0_wline_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // commit from stage E2
     input  svr_msch_wr_cmt_t [NumClient-1:0]             cmt_i,
@@ -95,43 +93,42 @@ module svr_msch_wrq
   // ==========================================================================
   // Entry state
   // ==========================================================================
-  logic            [ WrqDepth-1:0]             valid_q;
-  logic            [ WrqDepth-1:0]             issued_q;
-  logic            [ WrqDepth-1:0]             host_q;
-  logic            [ WrqDepth-1:0]             newest_q;
-  logic            [ WrqDepth-1:0]             waw_q;
-  logic            [ WrqDepth-1:0]             urgent_q;
-  logic            [ WrqDepth-1:0]             busy_q;
-  logic            [ WrqDepth-1:0]             cov_lo_q;
-  logic            [ WrqDepth-1:0]             cov_hi_q;
-  logic            [ WrqDepth-1:0]             old_q;
-  logic            [ WrqDepth-1:0]             aged_q;
-  logic            [ WrqDepth-1:0]             aged_set;
-  logic            [ WrqDepth-1:0][WrIdxW-1:0] waw_idx_q;
-  logic            [ WrqDepth-1:0]             succ_q;
-  logic            [ WrqDepth-1:0][WrIdxW-1:0] succ_idx_q;
-  logic            [ WrqDepth-1:0][  CntW-1:0] rd_cnt_q;
-  logic            [ WrqDepth-1:0][  CntW-1:0] fwd_cnt_q;
-  logic            [ WrqDepth-1:0][  CntW-1:0] fwd_cnt_d;
-  logic            [ WrqDepth-1:0]             urgent_up;
-  logic            [ WrqDepth-1:0][  AgeW-1:0] age_q;
-  svr_msch_ent_t   [ WrqDepth-1:0]             ent_q;
-  svr_msch_meta_t  [ WrqDepth-1:0]             meta_q;
+  logic           [ WrqDepth-1:0]             valid_q;
+  logic           [ WrqDepth-1:0]             issued_q;
+  logic           [ WrqDepth-1:0]             host_q;
+  logic           [ WrqDepth-1:0]             newest_q;
+  logic           [ WrqDepth-1:0]             waw_q;
+  logic           [ WrqDepth-1:0]             urgent_q;
+  logic           [ WrqDepth-1:0]             busy_q;
+  logic           [ WrqDepth-1:0]             cov_lo_q;
+  logic           [ WrqDepth-1:0]             cov_hi_q;
+  logic           [ WrqDepth-1:0]             old_q;
+  logic           [ WrqDepth-1:0]             aged_q;
+  logic           [ WrqDepth-1:0]             aged_set;
+  logic           [ WrqDepth-1:0][WrIdxW-1:0] waw_idx_q;
+  logic           [ WrqDepth-1:0]             succ_q;
+  logic           [ WrqDepth-1:0][WrIdxW-1:0] succ_idx_q;
+  logic           [ WrqDepth-1:0][  CntW-1:0] rd_cnt_q;
+  logic           [ WrqDepth-1:0][  CntW-1:0] fwd_cnt_q;
+  logic           [ WrqDepth-1:0][  CntW-1:0] fwd_cnt_d;
+  logic           [ WrqDepth-1:0]             urgent_up;
+  logic           [ WrqDepth-1:0][  AgeW-1:0] age_q;
+  svr_msch_ent_t  [ WrqDepth-1:0]             ent_q;
+  svr_msch_meta_t [ WrqDepth-1:0]             meta_q;
 
-  logic            [ WrqDepth-1:0]             elig;
-  logic            [ WrqDepth-1:0]             free_vec;
-  logic            [ WrqDepth-1:0]             launch_vec;
-  logic            [NumClient-1:0]             merge_release;
-  logic            [NumClient-1:0][WrIdxW-1:0] merge_release_idx;
+  logic           [ WrqDepth-1:0]             elig;
+  logic           [ WrqDepth-1:0]             free_vec;
+  logic           [ WrqDepth-1:0]             launch_vec;
+  logic           [NumClient-1:0]             merge_release;
+  logic           [NumClient-1:0][WrIdxW-1:0] merge_release_idx;
+
+  logic                                       cand_elig;
 
   // stage E3 of the host lane: write data store
-  logic                                        e3_valid_q;
-  logic                                        e3_merge_q;
-  logic            [   WrIdxW-1:0]             e3_idx_q;
-  svr_msch_wline_t                             e3_wline_q;
-  svr_msch_wline_t                             e3_store;
-  logic                                        e3_cov_lo;
-  logic                                        e3_cov_hi;
+  logic                                       e3_valid;
+  logic           [   WrIdxW-1:0]             e3_idx;
+  logic                                       e3_cov_lo;
+  logic                                       e3_cov_hi;
 
   always_comb begin
     free_vec = '0;
@@ -182,7 +179,11 @@ module svr_msch_wrq
         .idx_o    (local_idx)
     );
 
-    assign alloc_idx_o[c] = WrIdxW'(int'(WrBase[c]) + int'(local_idx));
+    assign alloc_idx_o[c]       = WrIdxW'(int'(WrBase[c]) + int'(local_idx));
+
+    // a merged write gives its own entry back at once
+    assign merge_release[c]     = c == ClientHost && cmt_i[c].valid && cmt_i[c].merge;
+    assign merge_release_idx[c] = cmt_i[c].own_idx;
   end
 
   // ==========================================================================
@@ -276,7 +277,7 @@ module svr_msch_wrq
 
       // host data store done, exact coverage known
       for (int i = 0; i < WrqHostMax; i++) begin
-        if (e3_valid_q && e3_idx_q == WrIdxW'(i)) begin
+        if (e3_valid && e3_idx == WrIdxW'(i)) begin
           busy_q[i]   <= 1'b0;
           cov_lo_q[i] <= e3_cov_lo;
           cov_hi_q[i] <= e3_cov_hi;
@@ -295,9 +296,9 @@ module svr_msch_wrq
               // coverage of the halves either write filled alone, until the
               // merged strobes are known
               cov_lo_q[i] <= cmt_i[c].cov_lo
-                  || (e3_valid_q && e3_idx_q == WrIdxW'(i) ? e3_cov_lo : cov_lo_q[i]);
+                  || (e3_valid && e3_idx == WrIdxW'(i) ? e3_cov_lo : cov_lo_q[i]);
               cov_hi_q[i] <= cmt_i[c].cov_hi
-                  || (e3_valid_q && e3_idx_q == WrIdxW'(i) ? e3_cov_hi : cov_hi_q[i]);
+                  || (e3_valid && e3_idx == WrIdxW'(i) ? e3_cov_hi : cov_hi_q[i]);
             end else begin
               valid_q[i]   <= 1'b1;
               issued_q[i]  <= 1'b0;
@@ -355,206 +356,38 @@ module svr_msch_wrq
   assign mresp_meta_o  = meta_q[cmt_i[ClientHost].idx];
 
   // ==========================================================================
-  // Write data store, one per client
+  // Write data
   // ==========================================================================
-  // Every client writes only its own store, so one write port is enough.
-  // The host lane writes in stage E3, because a merge reads the older line
-  // in E2 and writes the merged line back in E3. The other lanes never merge
-  // and write their line at acceptance.
-  typedef enum logic [1:0] {
-    RamIdle,
-    RamMerge,
-    RamLaunch,
-    RamFwd
-  } ram_use_e;
-
-  logic            [NumClient-1:0] cand_here;
-  logic            [NumClient-1:0] launch_here;
-  logic            [NumClient-1:0] fwd_here;
-  logic            [NumClient-1:0] fwd_ok;
-  ram_use_e        [NumClient-1:0] ram_use_q;
-  svr_msch_wline_t [NumClient-1:0] ram_rd_data;
-  logic                            cand_elig;
-
-  for (genvar c = 0; c < NumClient; c++) begin : g_data
-    localparam bit Small = WrSize[c] * WLineW <= SmallStoreBits;
-    localparam int unsigned Words = Small ? WrSize[c] : ram_words(WrSize[c]);
-    localparam int unsigned AddrW = Words > 1 ? $clog2(Words) : 1;
-
-    logic             rd_en;
-    logic [AddrW-1:0] rd_addr;
-    logic             wr_en;
-    logic [AddrW-1:0] wr_addr;
-    svr_msch_wline_t  wr_data;
-    ram_use_e         ram_use;
-
-    assign cand_here[c] = in_range(int'(cand_idx_o), WrBase[c], WrSize[c]);
-    assign fwd_here[c] = in_range(int'(fwd_req_idx_i), WrBase[c], WrSize[c]);
-    assign launch_here[c] = launch_i && cand_here[c];
-    assign fwd_ok[c] = fwd_req_i && fwd_here[c] && !merge_rsv_i[c] && !launch_here[c]
-        && !busy_q[fwd_req_idx_i];
-    assign rsv_yield_o[c] = merge_rsv_i[c] && ((cand_here[c] && cand_elig)
-        || (fwd_req_i && fwd_here[c] && !busy_q[fwd_req_idx_i]));
-
-    // read port: merge, then launch, then forwarding
-    always_comb begin
-      ram_use = RamIdle;
-      rd_addr = '0;
-      if (c == ClientHost && cmt_i[c].valid && cmt_i[c].merge) begin
-        ram_use = RamMerge;
-        rd_addr = AddrW'(int'(cmt_i[c].idx) - int'(WrBase[c]));
-      end else if (launch_here[c]) begin
-        ram_use = RamLaunch;
-        rd_addr = AddrW'(int'(cand_idx_o) - int'(WrBase[c]));
-      end else if (fwd_ok[c]) begin
-        ram_use = RamFwd;
-        rd_addr = AddrW'(int'(fwd_req_idx_i) - int'(WrBase[c]));
-      end
-    end
-    assign rd_en = ram_use != RamIdle;
-
-    if (c == ClientHost) begin : g_host_wr
-      assign wr_en   = e3_valid_q;
-      assign wr_addr = AddrW'(int'(e3_idx_q) - int'(WrBase[c]));
-      assign wr_data = e3_store;
-    end else begin : g_lane_wr
-      assign wr_en   = alloc_take_i[c];
-      assign wr_addr = AddrW'(int'(alloc_idx_o[c]) - int'(WrBase[c]));
-      assign wr_data = e0_wline_i[c];
-    end
-
-    if (Small) begin : g_flops
-      svr_msch_wline_t  mem_q     [Words];
-      logic [AddrW-1:0] rd_addr_q;
-
-      // The address is registered rather than the line. The word read cannot
-      // change before it is used, because its entry is held until its BRESP.
-      always_ff @(posedge clk_i) begin
-        if (wr_en) begin
-          mem_q[wr_addr] <= wr_data;
-        end
-        if (rd_en) begin
-          rd_addr_q <= rd_addr;
-        end
-      end
-
-      assign ram_rd_data[c] = mem_q[rd_addr_q];
-    end else begin : g_ram
-      svr_ram_1r1w #(
-          .Words(Words),
-          .Width(WLineW)
-      ) u_data_ram (
-          .clk_i    (clk_i),
-          .rd_en_i  (rd_en),
-          .rd_addr_i(rd_addr),
-          .rd_data_o(ram_rd_data[c]),
-          .wr_en_i  (wr_en),
-          .wr_addr_i(wr_addr),
-          .wr_data_i(wr_data)
-      );
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ram_use_q[c] <= RamIdle;
-      end else begin
-        ram_use_q[c] <= ram_use;
-      end
-    end
-
-    // a merged write gives its own entry back at once
-    assign merge_release[c]     = c == ClientHost && cmt_i[c].valid && cmt_i[c].merge;
-    assign merge_release_idx[c] = cmt_i[c].own_idx;
-  end
-
-  // ==========================================================================
-  // Host stage E3: new line, or older line merged under the newer strobes
-  // ==========================================================================
-  logic                last_valid_q;
-  logic [WrIdxW-1:0]   last_idx_q;
-  svr_msch_wline_t     last_wline_q;
-  svr_msch_wline_t     older;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      e3_valid_q <= 1'b0;
-      e3_merge_q <= 1'b0;
-      e3_idx_q   <= '0;
-    end else begin
-      e3_valid_q <= cmt_i[ClientHost].valid;
-      e3_merge_q <= cmt_i[ClientHost].merge;
-      e3_idx_q   <= cmt_i[ClientHost].idx;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cmt_i[ClientHost].valid) begin
-      e3_wline_q <= cmt_wline_i;
-    end
-  end
-
-  // the RAM returns the old line when E3 wrote it in the cycle of the read
-  assign older = (last_valid_q && last_idx_q == e3_idx_q) ? last_wline_q
-                                                          : ram_rd_data[ClientHost];
-
-  always_comb begin
-    e3_store = e3_wline_q;
-    if (e3_merge_q) begin
-      for (int b = 0; b < MemStrbW; b++) begin
-        if (!e3_wline_q.strb[b]) begin
-          e3_store.data[8*b+:8] = older.data[8*b+:8];
-          e3_store.strb[b]      = older.strb[b];
-        end
-      end
-    end
-  end
-
-  assign e3_cov_lo = &e3_store.strb[MemStrbW/2-1:0];
-  assign e3_cov_hi = &e3_store.strb[MemStrbW-1:MemStrbW/2];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_valid_q <= 1'b0;
-      last_idx_q   <= '0;
-    end else begin
-      last_valid_q <= e3_valid_q;
-      last_idx_q   <= e3_idx_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (e3_valid_q) begin
-      last_wline_q <= e3_store;
-    end
-  end
-
-  // ==========================================================================
-  // Launch and forwarding data
-  // ==========================================================================
-  always_comb begin
-    wdata_valid_o    = 1'b0;
-    wdata_o          = '0;
-    fwd_data_valid_o = 1'b0;
-    fwd_data_o       = '0;
-    fwd_gnt_o        = 1'b0;
-    cand_ok_o        = 1'b0;
-    for (int c = 0; c < NumClient; c++) begin
-      if (ram_use_q[c] == RamLaunch) begin
-        wdata_valid_o = 1'b1;
-        wdata_o       = ram_rd_data[c];
-      end
-      if (ram_use_q[c] == RamFwd) begin
-        fwd_data_valid_o = 1'b1;
-        fwd_data_o       = ram_rd_data[c].data;
-      end
-      if (fwd_ok[c]) begin
-        fwd_gnt_o = 1'b1;
-      end
-      if (cand_here[c] && !merge_rsv_i[c]) begin
-        cand_ok_o = cand_valid_o;
-      end
-    end
-  end
+  svr_msch_wdata u_wdata (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_take_i    (alloc_take_i),
+      .alloc_idx_i     (alloc_idx_o),
+      .e0_wline_i      (e0_wline_i),
+      .cmt_valid_i     (cmt_i[ClientHost].valid),
+      .cmt_merge_i     (cmt_i[ClientHost].merge),
+      .cmt_idx_i       (cmt_i[ClientHost].idx),
+      .cmt_wline_i     (cmt_wline_i),
+      .merge_rsv_i     (merge_rsv_i),
+      .rsv_yield_o     (rsv_yield_o),
+      .e3_valid_o      (e3_valid),
+      .e3_idx_o        (e3_idx),
+      .e3_cov_lo_o     (e3_cov_lo),
+      .e3_cov_hi_o     (e3_cov_hi),
+      .cand_valid_i    (cand_valid_o),
+      .cand_elig_i     (cand_elig),
+      .cand_idx_i      (cand_idx_o),
+      .cand_ok_o       (cand_ok_o),
+      .launch_i        (launch_i),
+      .wdata_valid_o   (wdata_valid_o),
+      .wdata_o         (wdata_o),
+      .fwd_req_i       (fwd_req_i),
+      .fwd_req_idx_i   (fwd_req_idx_i),
+      .fwd_busy_i      (busy_q[fwd_req_idx_i]),
+      .fwd_gnt_o       (fwd_gnt_o),
+      .fwd_data_valid_o(fwd_data_valid_o),
+      .fwd_data_o      (fwd_data_o)
+  );
 
   // ==========================================================================
   // Selection levels
@@ -596,117 +429,34 @@ module svr_msch_wrq
   // ==========================================================================
   // Same scheme as the read queue: one FIFO of aged entries per client in
   // commit order, the oldest head offered after an urgent write.
-  logic                             old_valid_q;
-  logic [WrIdxW-1:0]                old_idx_q;
-  logic [NumClient-1:0]             head_valid;
-  logic [NumClient-1:0][WrIdxW-1:0] head_idx;
-  logic [NumClient-1:0][  AgeW-1:0] head_age;
+  logic [WrqDepth-1:0] ripe;
+  logic                old_valid;
+  logic [  WrIdxW-1:0] old_idx;
 
-  logic [NumClient-1:0] take;
+  assign ripe = old_q & ~aged_q & ~issued_q;
 
-  for (genvar c = 0; c < NumClient; c++) begin : g_age
-    localparam int unsigned LocalW = $clog2(WrSize[c]);
-
-    logic [WrSize[c]-1:0]           ripe;
-    logic [WrSize[c]-1:0]           set_local;
-    logic [WrSize[c]-1:0]           aged_local;
-    logic [WrSize[c]-1:0][AgeW-1:0] age_local;
-    logic                           push;
-    logic [   LocalW-1:0]           push_idx;
-    logic                           fifo_ready;
-    logic                           fifo_valid;
-    logic [   LocalW-1:0]           fifo_head;
-    logic                           stale;
-    /* verilator lint_off UNUSEDSIGNAL */  // occupancy is not needed
-    logic [$clog2(WrSize[c]+1)-1:0] fifo_count;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    assign aged_local = aged_q[WrBase[c]+:WrSize[c]];
-    assign age_local  = age_q[WrBase[c]+:WrSize[c]];
-    assign ripe = old_q[WrBase[c]+:WrSize[c]] & ~aged_local & ~issued_q[WrBase[c]+:WrSize[c]];
-
-    always_comb begin
-      push      = 1'b0;
-      push_idx  = '0;
-      set_local = '0;
-      for (int i = WrSize[c] - 1; i >= 0; i--) begin
-        if (ripe[i]) begin
-          push         = 1'b1;
-          push_idx     = LocalW'(i);
-          set_local    = '0;
-          set_local[i] = fifo_ready;
-        end
-      end
-    end
-
-    assign aged_set[WrBase[c]+:WrSize[c]] = set_local;
-
-    svr_fifo #(
-        .Width(LocalW),
-        .Depth(WrSize[c])
-    ) u_age_fifo (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (push),
-        .in_ready_o (fifo_ready),
-        .in_data_i  (push_idx),
-        .out_valid_o(fifo_valid),
-        .out_ready_i(stale || take[c]),
-        .out_data_o (fifo_head),
-        .count_o    (fifo_count)
-    );
-
-    assign stale         = fifo_valid && !aged_local[fifo_head];
-    assign head_valid[c] = fifo_valid && aged_local[fifo_head];
-    assign head_idx[c]   = WrIdxW'(WrBase[c] + int'(fifo_head));
-    assign head_age[c]   = age_local[fifo_head];
-  end
-
-  // The oldest live head moves to the old slot when the slot is empty,
-  // stale, or launched in this cycle, so that aged entries can launch in
-  // consecutive cycles. The lowest client wins a tie.
-  logic                 slot_free;
-  logic                 best_found;
-  logic [WrIdxW-1:0]    best_idx;
-  logic [NumClient-1:0] best_client;
-
-  assign slot_free = !old_valid_q || !aged_q[old_idx_q] || (launch_i && cand_old_o);
-
-  always_comb begin
-    logic [AgeW-1:0] best_age;
-    best_found  = 1'b0;
-    best_age    = '0;
-    best_idx    = '0;
-    best_client = '0;
-    for (int c = 0; c < NumClient; c++) begin
-      if (head_valid[c] && (!best_found || head_age[c] > best_age)) begin
-        best_found  = 1'b1;
-        best_age    = head_age[c];
-        best_idx    = head_idx[c];
-        best_client = '0;
-        best_client[c] = 1'b1;
-      end
-    end
-  end
-
-  assign take = slot_free ? best_client : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      old_valid_q <= 1'b0;
-      old_idx_q   <= '0;
-    end else if (slot_free) begin
-      old_valid_q <= best_found;
-      old_idx_q   <= best_idx;
-    end
-  end
+  svr_msch_age #(
+      .Depth(WrqDepth),
+      .Base (WrBase),
+      .Size (WrSize)
+  ) u_age (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ripe_i       (ripe),
+      .aged_i       (aged_q),
+      .age_i        (age_q),
+      .aged_set_o   (aged_set),
+      .slot_launch_i(launch_i && cand_old_o),
+      .old_valid_o  (old_valid),
+      .old_idx_o    (old_idx)
+  );
 
   // ==========================================================================
   // Candidate: urgent write, then aged entry, then the select
   // ==========================================================================
   logic old_ok;
 
-  assign old_ok = old_valid_q && elig[old_idx_q] && aged_q[old_idx_q];
+  assign old_ok = old_valid && elig[old_idx] && aged_q[old_idx];
 
   always_comb begin
     cand_urgent_o = 1'b0;
@@ -715,7 +465,7 @@ module svr_msch_wrq
       cand_idx_o    = pick_idx_i;
       cand_urgent_o = 1'b1;
     end else if (old_ok) begin
-      cand_idx_o = old_idx_q;
+      cand_idx_o = old_idx;
       cand_old_o = 1'b1;
     end else begin
       cand_idx_o = pick_idx_i;

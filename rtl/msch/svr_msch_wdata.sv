@@ -1,0 +1,255 @@
+// ============================================================================
+// svr_msch_wdata.sv : write data stores and host merge stage
+// ============================================================================
+
+module svr_msch_wdata
+  import svr_pkg::*;
+  import svr_msch_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // lines of the lanes other than the host, stored at acceptance
+    /* verilator lint_off UNUSEDSIGNAL */  // the host lane stores its line in stage E3
+    input logic            [NumClient-1:0]             alloc_take_i,
+    input logic            [NumClient-1:0][WrIdxW-1:0] alloc_idx_i,
+    input svr_msch_wline_t [NumClient-1:0]             e0_wline_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // host commit from stage E2
+    input  logic                            cmt_valid_i,
+    input  logic                            cmt_merge_i,
+    input  logic            [   WrIdxW-1:0] cmt_idx_i,
+    input  svr_msch_wline_t                 cmt_wline_i,
+    input  logic            [NumClient-1:0] merge_rsv_i,
+    output logic            [NumClient-1:0] rsv_yield_o,
+
+    // host stage E3 to the entries
+    output logic              e3_valid_o,
+    output logic [WrIdxW-1:0] e3_idx_o,
+    output logic              e3_cov_lo_o,
+    output logic              e3_cov_hi_o,
+
+    // launch
+    input  logic                         cand_valid_i,
+    input  logic                         cand_elig_i,
+    input  logic            [WrIdxW-1:0] cand_idx_i,
+    output logic                         cand_ok_o,
+    input  logic                         launch_i,
+    output logic                         wdata_valid_o,
+    output svr_msch_wline_t              wdata_o,
+
+    // forwarding reads
+    input  logic                fwd_req_i,
+    input  logic [  WrIdxW-1:0] fwd_req_idx_i,
+    input  logic                fwd_busy_i,
+    output logic                fwd_gnt_o,
+    output logic                fwd_data_valid_o,
+    output logic [MemDataW-1:0] fwd_data_o
+);
+
+  // ==========================================================================
+  // Stores, one per client
+  // ==========================================================================
+  // Every client writes only its own store, so one write port is enough.
+  // The host lane writes in stage E3, because a merge reads the older line
+  // in E2 and writes the merged line back in E3. The other lanes never merge
+  // and write their line at acceptance.
+  typedef enum logic [1:0] {
+    RamIdle,
+    RamMerge,
+    RamLaunch,
+    RamFwd
+  } ram_use_e;
+
+  logic            [NumClient-1:0] cand_here;
+  logic            [NumClient-1:0] launch_here;
+  logic            [NumClient-1:0] fwd_here;
+  logic            [NumClient-1:0] fwd_ok;
+  ram_use_e        [NumClient-1:0] ram_use_q;
+  svr_msch_wline_t [NumClient-1:0] ram_rd_data;
+
+  logic                            e3_valid_q;
+  logic                            e3_merge_q;
+  logic            [   WrIdxW-1:0] e3_idx_q;
+  svr_msch_wline_t                 e3_wline_q;
+  svr_msch_wline_t                 e3_store;
+
+  for (genvar c = 0; c < NumClient; c++) begin : g_data
+    localparam bit Small = WrSize[c] * WLineW <= SmallStoreBits;
+    localparam int unsigned Words = Small ? WrSize[c] : ram_words(WrSize[c]);
+    localparam int unsigned AddrW = Words > 1 ? $clog2(Words) : 1;
+
+    logic                        rd_en;
+    logic            [AddrW-1:0] rd_addr;
+    logic                        wr_en;
+    logic            [AddrW-1:0] wr_addr;
+    svr_msch_wline_t             wr_data;
+    ram_use_e                    ram_use;
+
+    assign cand_here[c] = in_range(int'(cand_idx_i), WrBase[c], WrSize[c]);
+    assign fwd_here[c] = in_range(int'(fwd_req_idx_i), WrBase[c], WrSize[c]);
+    assign launch_here[c] = launch_i && cand_here[c];
+    assign fwd_ok[c] = fwd_req_i && fwd_here[c] && !merge_rsv_i[c] && !launch_here[c]
+        && !fwd_busy_i;
+    assign rsv_yield_o[c] = merge_rsv_i[c] && ((cand_here[c] && cand_elig_i)
+        || (fwd_req_i && fwd_here[c] && !fwd_busy_i));
+
+    // read port: merge, then launch, then forwarding
+    always_comb begin
+      ram_use = RamIdle;
+      rd_addr = '0;
+      if (c == ClientHost && cmt_valid_i && cmt_merge_i) begin
+        ram_use = RamMerge;
+        rd_addr = AddrW'(int'(cmt_idx_i) - int'(WrBase[c]));
+      end else if (launch_here[c]) begin
+        ram_use = RamLaunch;
+        rd_addr = AddrW'(int'(cand_idx_i) - int'(WrBase[c]));
+      end else if (fwd_ok[c]) begin
+        ram_use = RamFwd;
+        rd_addr = AddrW'(int'(fwd_req_idx_i) - int'(WrBase[c]));
+      end
+    end
+    assign rd_en = ram_use != RamIdle;
+
+    if (c == ClientHost) begin : g_host_wr
+      assign wr_en   = e3_valid_q;
+      assign wr_addr = AddrW'(int'(e3_idx_q) - int'(WrBase[c]));
+      assign wr_data = e3_store;
+    end else begin : g_lane_wr
+      assign wr_en   = alloc_take_i[c];
+      assign wr_addr = AddrW'(int'(alloc_idx_i[c]) - int'(WrBase[c]));
+      assign wr_data = e0_wline_i[c];
+    end
+
+    if (Small) begin : g_flops
+      svr_msch_wline_t             mem_q     [Words];
+      logic            [AddrW-1:0] rd_addr_q;
+
+      // The address is registered rather than the line. The word read cannot
+      // change before it is used, because its entry is held until its BRESP.
+      always_ff @(posedge clk_i) begin
+        if (wr_en) begin
+          mem_q[wr_addr] <= wr_data;
+        end
+        if (rd_en) begin
+          rd_addr_q <= rd_addr;
+        end
+      end
+
+      assign ram_rd_data[c] = mem_q[rd_addr_q];
+    end else begin : g_ram
+      svr_ram_1r1w #(
+          .Words(Words),
+          .Width(WLineW)
+      ) u_data_ram (
+          .clk_i    (clk_i),
+          .rd_en_i  (rd_en),
+          .rd_addr_i(rd_addr),
+          .rd_data_o(ram_rd_data[c]),
+          .wr_en_i  (wr_en),
+          .wr_addr_i(wr_addr),
+          .wr_data_i(wr_data)
+      );
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ram_use_q[c] <= RamIdle;
+      end else begin
+        ram_use_q[c] <= ram_use;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Host stage E3: new line, or older line merged under the newer strobes
+  // ==========================================================================
+  logic                         last_valid_q;
+  logic            [WrIdxW-1:0] last_idx_q;
+  svr_msch_wline_t              last_wline_q;
+  svr_msch_wline_t              older;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e3_valid_q <= 1'b0;
+      e3_merge_q <= 1'b0;
+      e3_idx_q   <= '0;
+    end else begin
+      e3_valid_q <= cmt_valid_i;
+      e3_merge_q <= cmt_merge_i;
+      e3_idx_q   <= cmt_idx_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmt_valid_i) begin
+      e3_wline_q <= cmt_wline_i;
+    end
+  end
+
+  // the RAM returns the old line when E3 wrote it in the cycle of the read
+  assign older = (last_valid_q && last_idx_q == e3_idx_q) ? last_wline_q : ram_rd_data[ClientHost];
+
+  always_comb begin
+    e3_store = e3_wline_q;
+    if (e3_merge_q) begin
+      for (int b = 0; b < MemStrbW; b++) begin
+        if (!e3_wline_q.strb[b]) begin
+          e3_store.data[8*b+:8] = older.data[8*b+:8];
+          e3_store.strb[b]      = older.strb[b];
+        end
+      end
+    end
+  end
+
+  assign e3_valid_o  = e3_valid_q;
+  assign e3_idx_o    = e3_idx_q;
+  assign e3_cov_lo_o = &e3_store.strb[MemStrbW/2-1:0];
+  assign e3_cov_hi_o = &e3_store.strb[MemStrbW-1:MemStrbW/2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+      last_idx_q   <= '0;
+    end else begin
+      last_valid_q <= e3_valid_q;
+      last_idx_q   <= e3_idx_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (e3_valid_q) begin
+      last_wline_q <= e3_store;
+    end
+  end
+
+  // ==========================================================================
+  // Launch and forwarding data
+  // ==========================================================================
+  always_comb begin
+    wdata_valid_o    = 1'b0;
+    wdata_o          = '0;
+    fwd_data_valid_o = 1'b0;
+    fwd_data_o       = '0;
+    fwd_gnt_o        = 1'b0;
+    cand_ok_o        = 1'b0;
+    for (int c = 0; c < NumClient; c++) begin
+      if (ram_use_q[c] == RamLaunch) begin
+        wdata_valid_o = 1'b1;
+        wdata_o       = ram_rd_data[c];
+      end
+      if (ram_use_q[c] == RamFwd) begin
+        fwd_data_valid_o = 1'b1;
+        fwd_data_o       = ram_rd_data[c].data;
+      end
+      if (fwd_ok[c]) begin
+        fwd_gnt_o = 1'b1;
+      end
+      if (cand_here[c] && !merge_rsv_i[c]) begin
+        cand_ok_o = cand_valid_i;
+      end
+    end
+  end
+
+endmodule
