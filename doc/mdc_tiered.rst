@@ -47,7 +47,7 @@ Port                            Dir   Type                            Meaning
                                                                       or *p* waits for a repack's frame
 ``tier_mdc_lapfail_i``          in    ``logic [NumPart-1:0]``         a lap of *p* freed nothing, no frame free
 ``mdc_rpk_req_valid_o``         out   ``logic``                       valid only, repack request
-``mdc_rpk_req_o``               out   ``svr_pgref_t``                 page and owner
+``mdc_rpk_req_o``               out   ``svr_rpkreq_t``                page, owner and the write's line
 ``rpk_mdc_capfail_i``           in    ``logic [NumPart-1:0]``         last repack of *p* aborted for capacity
 ``csr_mdc_clear_mode_i``        in    ``svr_mode_e``                  mode of the region of a page clear, with
                                                                       ``csr_mdc_clear_valid_i``
@@ -93,7 +93,7 @@ compressed               write, *c* > *L*    own slot, else the lowest free usab
                                              class 8. Else: page locked, NACK ``NackMove``; owner's
                                              ``rpk_mdc_capfail_i``, or owner's frame wait and
                                              ``tier_mdc_lapfail_i``, SLVERR ``ErrSpace``; otherwise NACK
-                                             ``NackRepack`` and a repack request (page, owner), and
+                                             ``NackRepack`` and a repack request (page, owner, line), and
                                              ``mdc_tier_force_o`` of the owner while its frame wait is set
 =======================  ==================  =================================================================
 

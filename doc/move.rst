@@ -12,7 +12,8 @@ Svir-IMC Page-Copy Engine and Repack
 layout. ``svr_tier`` instances it as engine 0 for promotions and demotions,
 and ``svr_rpk`` instances it as engine 1 for repacks. A command names the
 page, its owner partition, the kind of move and whether the page is locked
-with the hold bit set.
+with the hold bit set. A repack command also carries the lines whose host
+writes wait for it (``wait_lines``), which engine 0 leaves at zero.
 
 A move runs through the following steps.
 
@@ -120,8 +121,10 @@ Port                        Dir   Type                              Meaning
 
 Sizes below are in 8-byte words, so a class is a number of words. The
 sizing class of a line is its class in the locked descriptor, except that a
-repack counts a line held in an inflation slot as raw (8). With S the sum
-of the sizing classes, a compressed destination takes
+repack counts as raw (8) a line held in an inflation slot and a line of
+``wait_lines``. A write that waited for the repack therefore fits in place
+at the commit and needs none of the new slots, which other writes may take
+first. With S the sum of the sizing classes, a compressed destination takes
 n = ⌈(S + 16) / 64⌉ chunks, computed as (S + 79) >> 6. Slot k lies at word
 64 n − 8 (k + 1) and is usable when S + 8 (k + 1) ≤ 64 n. The following
 table gives the destination of each kind of move.
@@ -260,11 +263,21 @@ beat per line and is bound by three writes in flight on the lane.
 2.1 Operation
 -------------
 
-``svr_rpk`` holds one pending page per partition. A request on
-``mdc_rpk_req_*`` fills the slot of its partition when that slot is free.
-A request for a taken slot is dropped, which also drops duplicates, and a
-request for the page under repack is dropped too. The parked write that
-raised a dropped request asks again when it is retried.
+``svr_rpk`` holds one pending page per partition, with a 64-bit vector of
+waiting lines. A request on ``mdc_rpk_req_*`` carries the page and the line
+of the write that needs the repack. It fills the slot of its partition when
+that slot is free, and the vector then holds its line alone. A request for
+the pending page adds its line to the vector. A request for another page of
+a partition whose slot is taken is dropped, and so is a request for the page
+under repack, together with its line. The parked write that raised a dropped
+request asks again when it is retried. The vector goes to the engine as
+``wait_lines`` of the command.
+
+A write whose line was sized raw is written in place after the commit,
+whatever order the woken writes retry in. A repack sized from the
+descriptor alone leaves two free slots, and with more writes waiting on the
+page the writes retried first take them. One write could then lose at every
+repack and stay open past the completion bound.
 
 A round-robin arbiter picks, among partitions with a pending page and
 background tokens (``qos_rpk_bg_ok_i``), the next one after the last served,
@@ -308,7 +321,7 @@ Port                      Dir   Type                                 Meaning
 ``csr_rpk_region_hold_i`` in    ``logic [NumRegion-1:0]``            region under a commit, no new repack
 ``csr_rpk_part_i``        in    ``svr_part_pool_t [NumPart-1:0]``    not used
 ``mdc_rpk_req_valid_i``   in    ``logic``                            valid only
-``mdc_rpk_req_i``         in    ``svr_pgref_t``                      page and owner
+``mdc_rpk_req_i``         in    ``svr_rpkreq_t``                     page, owner and line
 ``rpk_mdc_capfail_o``     out   ``logic [NumPart-1:0]``              level
 ``qos_rpk_bg_ok_i``       in    ``logic [NumPart-1:0]``              also gates the round robin
 ========================  ====  ===================================  =======================================
@@ -356,6 +369,9 @@ Test                     Checks
                          capacity flag set and cleared, hold on retry
 ``move_rpk_hold``        page of a held region kept pending and issued after
                          the hold, a repack running at the hold committed
+``move_rpk_wait``        lines of requests for the pending page collected and
+                         sized raw, requests for another page and for the
+                         running page dropped with their lines
 ``move_random``          both engines, random pages, writes and latencies
 ``move_rate``            cycle bounds of 1.9, three writes in flight
 ``move_lock_refused``    lock refused, poison during a move, commit retried

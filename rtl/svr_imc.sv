@@ -194,7 +194,7 @@ module svr_imc
   logic [NumPart-1:0]     mdc_tier_force;
   logic [NumPart-1:0]     tier_mdc_lapfail;
   logic                   mdc_rpk_req_valid;
-  svr_pgref_t             mdc_rpk_req;
+  svr_rpkreq_t            mdc_rpk_req;
   logic [NumPart-1:0]     rpk_mdc_capfail;
 
   // allocator

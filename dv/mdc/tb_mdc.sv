@@ -74,7 +74,7 @@ module tb_mdc;
   logic          [NumPart-1:0]               force_vec;
   logic          [NumPart-1:0]               lapfail;
   logic                                      rpk_valid;
-  svr_pgref_t                                rpk_pg;
+  svr_rpkreq_t                               rpk_req;
   logic          [NumPart-1:0]               capfail;
   logic          [NumWrTrk-1:0]              frame_head;
   logic          [NumPart-1:0]               frame_wait;
@@ -137,7 +137,7 @@ module tb_mdc;
     .mdc_tier_force_o      (force_vec),
     .tier_mdc_lapfail_i    (lapfail),
     .mdc_rpk_req_valid_o   (rpk_valid),
-    .mdc_rpk_req_o         (rpk_pg),
+    .mdc_rpk_req_o         (rpk_req),
     .rpk_mdc_capfail_i     (capfail)
   );
 
@@ -353,7 +353,7 @@ module tb_mdc;
   svr_free_t    free_q[$];
   svr_pgref_t   append_q[$];
   svr_pgref_t   promote_q[$];
-  svr_pgref_t   rpk_q[$];
+  svr_rpkreq_t  rpk_q[$];
   int unsigned  take_count[int];
   int unsigned  force_count[int];
   int unsigned  clear_fail_count;
@@ -511,7 +511,7 @@ module tb_mdc;
       if (debug && (free_valid || u_dut.free_push)) $display("%0d free valid %0d ready %0d push %0d data %p", cycle, free_valid, free_ready, u_dut.free_push, free_data);
       if (append_valid) append_q.push_back(append_pg);
       if (promote_valid) promote_q.push_back(promote_pg);
-      if (rpk_valid) rpk_q.push_back(rpk_pg);
+      if (rpk_valid) rpk_q.push_back(rpk_req);
       if (frame_take) take_count[int'(frame_part)] = take_count.exists(int'(frame_part)) ?
                                                      take_count[int'(frame_part)] + 1 : 1;
       for (int p = 0; p < NumPart; p++) begin

@@ -214,8 +214,9 @@
                      append_q[$].region != c.lop.region)) fail({what, ": append page"});
     if ((force_count.exists(p) ? force_count[p] : 0) != forces0 + e.force_frame) fail({what, ": force"});
     if (rpk_q.size() != rpks0 + e.repack) fail({what, ": repack request"});
-    if (e.repack && (rpk_q[$].part != tm[c.lop.desc_line].part || rpk_q[$].page != c.lop.page))
-      fail({what, ": repack request page"});
+    if (e.repack && (rpk_q[$].pg.part != tm[c.lop.desc_line].part || rpk_q[$].pg.page != c.lop.page ||
+                     rpk_q[$].line != c.lop.line))
+      fail({what, ": repack request page or line"});
     if (promote_q.size() != proms0 + e.promote) fail({what, ": promotion request"});
   endtask
 

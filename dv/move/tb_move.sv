@@ -130,7 +130,7 @@ module tb_move;
 
   // svr_rpk
   logic             rpk_req_valid;
-  svr_pgref_t       rpk_req;
+  svr_rpkreq_t      rpk_req;
   logic [NumPart-1:0] capfail;
   logic [NumRegion-1:0] region_hold = '0;
 
@@ -290,6 +290,7 @@ module tb_move;
   int        cur_page  [NumEng];
   int        cur_part  [NumEng];
   bit        cur_started [NumEng];
+  bit [63:0] cur_wait  [NumEng];
 
   // Reference destination, set at the lock
   bit        ref_valid [NumEng];
@@ -510,8 +511,13 @@ module tb_move;
       snap_ok[e][i] = 1'b0;
       in_slot[i] = 1'b0;
     end
+
+    // a repack sizes slot lines and the lines of waiting writes raw
     for (int k = 0; k < NumSlots; k++) begin
       if (cur_kind[e] == MoveRepack && old.slot[k].valid) in_slot[old.slot[k].line] = 1'b1;
+    end
+    for (int i = 0; i < 64; i++) begin
+      if (cur_kind[e] == MoveRepack && cur_wait[e][i]) in_slot[i] = 1'b1;
     end
     words = 0;
     for (int i = 0; i < 64; i++) begin
@@ -1126,6 +1132,7 @@ module tb_move;
     cur_page[0]    = page;
     cur_part[0]    = int'(desc_mem[page].part);
     cur_started[0] = 1'b0;
+    cur_wait[0]    = '0;
     lk_hold_req[0] = hold;
     cmd_valid <= 1'b1;
     cmd.kind  <= kind;
@@ -1144,18 +1151,32 @@ module tb_move;
     if (debug) $display("move of page %0d took %0d cycles", page, cycle - start);
   endtask
 
+  // Line of a default request: one already sized raw, so that the request
+  // leaves the destination size as the page alone gives it
+  function automatic int raw_line_of(int page);
+    for (int k = 0; k < NumSlots; k++) begin
+      if (desc_mem[page].slot[k].valid) return int'(desc_mem[page].slot[k].line);
+    end
+    for (int i = 0; i < 64; i++) begin
+      if (desc_mem[page].cls[i] == ClassW'(8)) return i;
+    end
+    return 0;
+  endfunction
+
   // Repack request: the testbench expects engine 1 to take page at some point
-  task automatic rpk_request(int page);
-    rpk_req_valid <= 1'b1;
-    rpk_req.part   <= desc_mem[page].part;
-    rpk_req.region <= RegionW'(Region);
-    rpk_req.page   <= PageIdxW'(page);
+  task automatic rpk_request(int page, int line = -1);
+    rpk_req_valid     <= 1'b1;
+    rpk_req.pg.part   <= desc_mem[page].part;
+    rpk_req.pg.region <= RegionW'(Region);
+    rpk_req.pg.page   <= PageIdxW'(page);
+    rpk_req.line      <= LineIdxW'(line < 0 ? raw_line_of(page) : line);
     @(posedge clk);
     rpk_req_valid <= 1'b0;
   endtask
 
   // Engine 1 command seen at its input
-  int rpk_issued[$];
+  int        rpk_issued[$];
+  bit [63:0] rpk_issued_wait[$];
 
   always @(posedge clk) begin
     if (rst_n && u_rpk.u_copy.cmd_valid_i && u_rpk.u_copy.cmd_ready_o) begin
@@ -1169,8 +1190,11 @@ module tb_move;
       cur_page[1]    = int'(c.pg.page);
       cur_part[1]    = int'(c.pg.part);
       cur_started[1] = 1'b0;
+      cur_wait[1]    = c.wait_lines;
       lk_hold_req[1] = c.hold;
+      if (c.wait_lines == '0) fail("repack command without a waiting line");
       rpk_issued.push_back(int'(c.pg.page));
+      rpk_issued_wait.push_back(c.wait_lines);
     end
   end
 

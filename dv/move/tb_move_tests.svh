@@ -430,6 +430,62 @@ task automatic t_rpk_hold();
   region_hold[Region] = 1'b0;
 endtask
 
+// Writes waiting on one page: every line asked for while the page is
+// pending is sized raw, so that each of those writes fits after the commit
+task automatic t_rpk_wait();
+  svr_mvdone_t d;
+  int          nat[64];
+  int          layout[64];
+  int          slot_lines[$];
+  int          lines[$];
+  bit [63:0]   want;
+
+  // 80 packed words in two chunks, every usable slot taken
+  for (int i = 0; i < 64; i++) begin
+    nat[i]    = (i % 4 == 0) ? 2 : 1;
+    layout[i] = nat[i];
+  end
+  slot_lines = '{1, 2, 3, 5};
+  make_cmp_page(1600, 9, nat, layout, slot_lines, 2);
+  cmp_page_random(1601, 9, 2);
+
+  // requests queue while the partition has no tokens
+  bg_ok[1] = '0;
+  lines = '{10, 33, 10, 63};
+  rpk_request(1600, lines[0]);
+  rpk_request(1600, lines[1]);
+  rpk_request(1601, 7);
+  rpk_request(1600, lines[2]);
+  rpk_request(1600, lines[3]);
+  tick(20);
+  bg_ok[1] = '1;
+  wait_rpk_done(d);
+  expect_status(d, MvCommitted);
+  want = '0;
+  foreach (lines[n]) want[lines[n]] = 1'b1;
+  if (rpk_issued.size() != 1 || rpk_issued[0] != 1600) fail("repack of the pending page missing");
+  if (rpk_issued_wait[0] != want) begin
+    fail($sformatf("waiting lines %h, expected %h", rpk_issued_wait[0], want));
+  end
+  foreach (lines[n]) begin
+    if (desc_mem[1600].cls[lines[n]] != ClassW'(8)) begin
+      fail($sformatf("waiting line %0d sized at class %0d", lines[n], desc_mem[1600].cls[lines[n]]));
+    end
+  end
+  tick(300);
+  if (rpk_issued.size() != 1) fail("a request for another page of a pending partition was kept");
+
+  // a request for the page under repack is dropped with its line
+  rpk_request(1601, 7);
+  while (rpk_issued.size() != 2) tick();
+  rpk_request(1601, 9);
+  wait_rpk_done(d);
+  expect_status(d, MvCommitted);
+  if (rpk_issued_wait[1] != 64'd1 << 7) fail("line of a request for the running page kept");
+  tick(300);
+  if (rpk_issued.size() != 2) fail("request for the running page kept");
+endtask
+
 // Two engines, random pages, host writes and latencies
 task automatic t_random();
   int pages[$];
@@ -467,7 +523,7 @@ task automatic t_random();
         int page;
         page = pages[rnd(0, pages.size() - 1)];
         if (!desc_mem[page].tier && desc_mem[page].chunk[0] != '0) begin
-          rpk_request(page);
+          rpk_request(page, rnd(0, 63));
           wait_rpk_done(d);
           if (!(d.status inside {MvCommitted, MvPromoted, MvBusy, MvAborted, MvSkipped})) begin
             fail("engine 1 status");
@@ -600,6 +656,7 @@ end
 `SVR_MOVE_TEST("move_bucket",         t_bucket())
 `SVR_MOVE_TEST("move_rpk_slots",      t_rpk_slots())
 `SVR_MOVE_TEST("move_rpk_hold",       t_rpk_hold())
+`SVR_MOVE_TEST("move_rpk_wait",       t_rpk_wait())
 `SVR_MOVE_TEST("move_random",         t_random())
 `SVR_MOVE_TEST("move_rate",           t_rate())
 `SVR_MOVE_TEST("move_lock_refused",   t_lock_refused())

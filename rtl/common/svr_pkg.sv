@@ -532,6 +532,12 @@ package svr_pkg;
     logic [PageIdxW-1:0]   page;
   } svr_pgref_t;
 
+  // Repack request: the page and the line whose write waits for it
+  typedef struct packed {
+    svr_pgref_t            pg;
+    logic [LineIdxW-1:0]   line;
+  } svr_rpkreq_t;
+
   // ==========================================================================
   // Copy engine commands (svr_tier and svr_rpk to svr_copy)
   // ==========================================================================
@@ -546,6 +552,7 @@ package svr_pkg;
     logic                  hold;        // lock with the page held from the start
     svr_pgref_t            pg;
     logic [MemLineW-1:0]   desc_line;
+    logic [PageLines-1:0]  wait_lines;  // repack: lines whose writes wait, sized raw
   } svr_mvcmd_t;
 
   typedef enum logic [2:0] {

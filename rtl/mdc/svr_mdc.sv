@@ -81,7 +81,7 @@ module svr_mdc
     output logic       [NumPart-1:0] mdc_tier_force_o,
     input  logic       [NumPart-1:0] tier_mdc_lapfail_i,
     output logic                     mdc_rpk_req_valid_o,
-    output svr_pgref_t               mdc_rpk_req_o,
+    output svr_rpkreq_t              mdc_rpk_req_o,
     input  logic       [NumPart-1:0] rpk_mdc_capfail_i
 );
 

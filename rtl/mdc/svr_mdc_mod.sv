@@ -71,7 +71,7 @@ module svr_mdc_mod
     output svr_pgref_t               mdc_tier_promote_o,
     output logic       [NumPart-1:0] mdc_tier_force_o,
     output logic                     mdc_rpk_req_valid_o,
-    output svr_pgref_t               mdc_rpk_req_o
+    output svr_rpkreq_t              mdc_rpk_req_o
 );
 
   svr_desc_t                m_new_desc;
@@ -106,7 +106,7 @@ module svr_mdc_mod
   logic                     promote_valid_q;
   svr_pgref_t               promote_q;
   logic                     rpk_valid_q;
-  svr_pgref_t               rpk_q;
+  svr_rpkreq_t              rpk_q;
   logic       [NumPart-1:0] force_q;
   logic       [NumPart-1:0] frame_wait_q;
   logic                     rpk_end;
@@ -282,9 +282,10 @@ module svr_mdc_mod
     promote_q.part   <= m_desc_i.part;
     promote_q.region <= m_req_i.cop.lop.region;
     promote_q.page   <= m_req_i.cop.lop.page;
-    rpk_q.part       <= m_desc_i.part;
-    rpk_q.region     <= m_req_i.cop.lop.region;
-    rpk_q.page       <= m_req_i.cop.lop.page;
+    rpk_q.pg.part    <= m_desc_i.part;
+    rpk_q.pg.region  <= m_req_i.cop.lop.region;
+    rpk_q.pg.page    <= m_req_i.cop.lop.page;
+    rpk_q.line       <= m_req_i.cop.lop.line;
   end
 
   assign mdc_tier_promote_valid_o = promote_valid_q;

@@ -595,16 +595,17 @@ module svr_copy
   // Sizing and packing
   // ==========================================================================
   svr_copy_size u_size (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .start_i (size_start),
-      .repack_i(cmd_q.kind == MoveRepack),
-      .desc_i  (mdc_eng_rsp_i.desc),
-      .done_o  (size_done),
-      .cls_o   (size_cls),
-      .chunks_o(size_chunks),
-      .over_o  (size_over),
-      .usable_o(size_usable)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (size_start),
+      .repack_i    (cmd_q.kind == MoveRepack),
+      .wait_lines_i(cmd_q.wait_lines),
+      .desc_i      (mdc_eng_rsp_i.desc),
+      .done_o      (size_done),
+      .cls_o       (size_cls),
+      .chunks_o    (size_chunks),
+      .over_o      (size_over),
+      .usable_o    (size_usable)
   );
 
   logic           [          1:0]             push;

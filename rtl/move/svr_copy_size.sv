@@ -9,10 +9,11 @@ module svr_copy_size
     input logic clk_i,
     input logic rst_ni,
 
-    input logic      start_i,
-    input logic      repack_i,
+    input logic                      start_i,
+    input logic                      repack_i,
+    input logic      [PageLines-1:0] wait_lines_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only classes and slots size a layout
-    input svr_desc_t desc_i,
+    input svr_desc_t                 desc_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic                             done_o,
@@ -52,14 +53,19 @@ module svr_copy_size
   assign done_o = s4_valid_q;
 
   // ==========================================================================
-  // Stage 1: sizing classes, a line held in a slot counts as raw
+  // Stage 1: sizing classes
   // ==========================================================================
+  // A repack counts a line held in a slot as raw, and also a line whose write
+  // waits for the repack, so that the write fits in place after the commit.
   logic [PageLines-1:0][ClassW-1:0] cls_d;
   logic [PageLines-1:0][ClassW-1:0] cls_q;
 
   always_comb begin
     for (int unsigned line = 0; line < PageLines; line++) begin
       cls_d[line] = desc_i.cls[line];
+      if (repack_i && wait_lines_i[line]) begin
+        cls_d[line] = ClassW'(ClassRaw);
+      end
       for (int unsigned slot = 0; slot < NumSlots; slot++) begin
         if (repack_i && desc_i.slot[slot].valid && desc_i.slot[slot].line == LineIdxW'(line)) begin
           cls_d[line] = ClassW'(ClassRaw);

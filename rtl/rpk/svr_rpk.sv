@@ -14,9 +14,9 @@ module svr_rpk
     input svr_part_pool_t [  NumPart-1:0] csr_rpk_part_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input  logic                     mdc_rpk_req_valid_i,
-    input  svr_pgref_t               mdc_rpk_req_i,
-    output logic       [NumPart-1:0] rpk_mdc_capfail_o,
+    input  logic                      mdc_rpk_req_valid_i,
+    input  svr_rpkreq_t               mdc_rpk_req_i,
+    output logic        [NumPart-1:0] rpk_mdc_capfail_o,
 
     output logic      rpk_mdc_valid_o,
     input  logic      rpk_mdc_ready_i,
@@ -61,36 +61,46 @@ module svr_rpk
   // ==========================================================================
   // Pending page per partition
   // ==========================================================================
-  logic        [NumPart-1:0] pend_q;
-  svr_pgref_t  [NumPart-1:0] pend_pg_q;
-  logic        [NumPart-1:0] hold_q;
-  svr_pgref_t  [NumPart-1:0] hold_pg_q;
-  logic        [NumPart-1:0] capfail_q;
+  logic        [  NumPart-1:0]                pend_q;
+  svr_pgref_t  [  NumPart-1:0]                pend_pg_q;
+  logic        [  NumPart-1:0][PageLines-1:0] pend_lines_q;
+  logic        [  NumPart-1:0]                hold_q;
+  svr_pgref_t  [  NumPart-1:0]                hold_pg_q;
+  logic        [  NumPart-1:0]                capfail_q;
 
-  logic                      active_q;
-  svr_pgref_t                active_pg_q;
-  logic                      saw_err_q;
-  logic                      saw_poison_q;
+  logic                                       active_q;
+  svr_pgref_t                                 active_pg_q;
+  logic                                       saw_err_q;
+  logic                                       saw_poison_q;
 
-  logic                      cmd_valid;
-  logic                      cmd_ready;
-  svr_mvcmd_t                cmd;
-  logic                      done_valid;
-  svr_mvdone_t               done;
-  logic                      issue;
-  logic        [NumPart-1:0] eligible;
-  logic        [NumPart-1:0] pend_held;
+  logic                                       cmd_valid;
+  logic                                       cmd_ready;
+  svr_mvcmd_t                                 cmd;
+  logic                                       done_valid;
+  svr_mvdone_t                                done;
+  logic                                       issue;
+  logic        [  NumPart-1:0]                eligible;
+  logic        [  NumPart-1:0]                pend_held;
   /* verilator lint_off UNUSEDSIGNAL */  // the index form of the grant is used
-  logic        [NumPart-1:0] grant;
+  logic        [  NumPart-1:0]                grant;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [  PartW-1:0] grant_idx;
-  logic                      grant_valid;
-  logic                      req_take;
-  logic        [  PartW-1:0] req_part;
+  logic        [    PartW-1:0]                grant_idx;
+  logic                                       grant_valid;
+  logic                                       req_take;
+  logic                                       req_join;
+  logic        [    PartW-1:0]                req_part;
+  logic        [PageLines-1:0]                req_line;
 
-  assign req_part = mdc_rpk_req_i.part;
+  assign req_part = mdc_rpk_req_i.pg.part;
+  assign req_line = PageLines'(1) << mdc_rpk_req_i.line;
   assign req_take = mdc_rpk_req_valid_i && !pend_q[req_part] &&
-      !(active_q && active_pg_q == mdc_rpk_req_i);
+      !(active_q && active_pg_q == mdc_rpk_req_i.pg);
+
+  // A request for the pending page adds its line, so that the repack makes
+  // room for every write waiting on the page. Sized for the first write
+  // alone, the others race for the new slots and one can lose every time.
+  assign req_join = mdc_rpk_req_valid_i && pend_q[req_part] &&
+      pend_pg_q[req_part] == mdc_rpk_req_i.pg && !(issue && grant_idx == req_part);
 
   // ==========================================================================
   // Round-robin service of partitions with background tokens
@@ -119,15 +129,16 @@ module svr_rpk
   svr_region_t gnt_region;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign gnt_pg        = pend_pg_q[grant_idx];
-  assign gnt_region    = csr_rpk_region_i[gnt_pg.region];
+  assign gnt_pg         = pend_pg_q[grant_idx];
+  assign gnt_region     = csr_rpk_region_i[gnt_pg.region];
 
-  assign cmd_valid     = grant_valid && !active_q;
-  assign issue         = cmd_valid && cmd_ready;
-  assign cmd.kind      = MoveRepack;
-  assign cmd.hold      = hold_q[grant_idx] && (hold_pg_q[grant_idx] == gnt_pg);
-  assign cmd.pg        = gnt_pg;
-  assign cmd.desc_line = {gnt_region.desc_base, {LineIdxW{1'b0}}} + MemLineW'(gnt_pg.page);
+  assign cmd_valid      = grant_valid && !active_q;
+  assign issue          = cmd_valid && cmd_ready;
+  assign cmd.kind       = MoveRepack;
+  assign cmd.hold       = hold_q[grant_idx] && (hold_pg_q[grant_idx] == gnt_pg);
+  assign cmd.pg         = gnt_pg;
+  assign cmd.desc_line  = {gnt_region.desc_base, {LineIdxW{1'b0}}} + MemLineW'(gnt_pg.page);
+  assign cmd.wait_lines = pend_lines_q[grant_idx];
 
   // ==========================================================================
   // Outcome of the running repack
@@ -151,6 +162,7 @@ module svr_rpk
     if (!rst_ni) begin
       pend_q       <= '0;
       pend_pg_q    <= '0;
+      pend_lines_q <= '0;
       hold_q       <= '0;
       hold_pg_q    <= '0;
       capfail_q    <= '0;
@@ -170,8 +182,12 @@ module svr_rpk
         end
       end
       if (req_take) begin
-        pend_q[req_part]    <= 1'b1;
-        pend_pg_q[req_part] <= mdc_rpk_req_i;
+        pend_q[req_part]       <= 1'b1;
+        pend_pg_q[req_part]    <= mdc_rpk_req_i.pg;
+        pend_lines_q[req_part] <= req_line;
+      end
+      if (req_join) begin
+        pend_lines_q[req_part] <= pend_lines_q[req_part] | req_line;
       end
       if (rpk_csr_err_valid_o) begin
         saw_err_q <= 1'b1;

@@ -6,19 +6,22 @@
 module svr_rpk_chk
   import svr_pkg::*;
 (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input logic                       mdc_rpk_req_valid_i,
-    input svr_pgref_t                 mdc_rpk_req_i,
-    input logic       [  NumPart-1:0] qos_rpk_bg_ok_i,
-    input logic       [  NumPart-1:0] pend_q,
-    input logic       [NumRegion-1:0] csr_rpk_region_hold_i,
-    input svr_pgref_t [  NumPart-1:0] pend_pg_q,
-    input logic                       req_take,
-    input logic                       issue,
-    input logic       [    PartW-1:0] grant_idx,
-    input logic                       active_q,
-    input logic                       done_valid
+    input logic                                       clk_i,
+    input logic                                       rst_ni,
+    input logic                                       mdc_rpk_req_valid_i,
+    input svr_rpkreq_t                                mdc_rpk_req_i,
+    input logic        [  NumPart-1:0]                qos_rpk_bg_ok_i,
+    input logic        [  NumPart-1:0]                pend_q,
+    input logic        [NumRegion-1:0]                csr_rpk_region_hold_i,
+    input svr_pgref_t  [  NumPart-1:0]                pend_pg_q,
+    input logic        [  NumPart-1:0][PageLines-1:0] pend_lines_q,
+    input logic                                       req_take,
+    input logic                                       req_join,
+    input svr_mvcmd_t                                 cmd,
+    input logic                                       issue,
+    input logic        [    PartW-1:0]                grant_idx,
+    input logic                                       active_q,
+    input logic                                       done_valid
 );
 
   // ==========================================================================
@@ -27,20 +30,35 @@ module svr_rpk_chk
   // A request fills only a free slot of its own partition
   a_take_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_take |-> mdc_rpk_req_valid_i && !pend_q[mdc_rpk_req_i.part])
+    req_take |-> mdc_rpk_req_valid_i && !pend_q[mdc_rpk_req_i.pg.part])
   else $fatal(1, "%m: a_take_free");
 
   a_take_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_take && !(issue && grant_idx == mdc_rpk_req_i.part) |=>
+    req_take && !(issue && grant_idx == mdc_rpk_req_i.pg.part) |=>
       pend_q[$past(
-      mdc_rpk_req_i.part
+      mdc_rpk_req_i.pg.part
   )] && pend_pg_q[$past(
-      mdc_rpk_req_i.part
+      mdc_rpk_req_i.pg.part
   )] == $past(
-      mdc_rpk_req_i
+      mdc_rpk_req_i.pg
+  ) && pend_lines_q[$past(
+      mdc_rpk_req_i.pg.part
+  )] == PageLines'(1) << $past(
+      mdc_rpk_req_i.line
   ))
   else $fatal(1, "%m: a_take_kept");
+
+  // A request for the pending page keeps its line with the page
+  a_join_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_join |=> pend_q[$past(
+      mdc_rpk_req_i.pg.part
+  )] && pend_lines_q[$past(
+      mdc_rpk_req_i.pg.part
+  )][$past(
+      mdc_rpk_req_i.line
+  )])
+  else $fatal(1, "%m: a_join_kept");
 
   // A slot holds a page of its own partition
   for (genvar part = 0; part < NumPart; part++) begin : g_part
@@ -53,6 +71,11 @@ module svr_rpk_chk
   // ==========================================================================
   // Service
   // ==========================================================================
+  // Every repack sizes at least the line of the write that asked for it
+  a_issue_lines :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> cmd.wait_lines != '0)
+  else $fatal(1, "%m: a_issue_lines");
+
   a_issue_tokens :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue |-> pend_q[grant_idx] && qos_rpk_bg_ok_i[grant_idx] && !active_q)
