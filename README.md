@@ -216,9 +216,10 @@ reason where it is known.
   and small lanes keep a read address instead of the line, but no unit
   synthesis finished afterwards, so no new count is given. Neither unit is
   shrunk to what its storage explains.
-- Files over the style's size: `svr_mdc.sv` (about 1,350 lines),
-  `svr_alloc_pool.sv`, `svr_msch_wrq.sv`, `svr_copy.sv`,
-  `svr_tier_ring.sv`, `svr_alloc_stack.sv` are not split.
+- Files over the style's size of about 600 lines of logic (lines that are
+  neither blank nor comment): `svr_mdc.sv` (725, most of them the port maps
+  of its five stages), `svr_alloc_pool.sv` (669) and `svr_copy.sv` (608)
+  are not split; `svr_imc.sv` (677) is the top level's wiring.
 - Descriptor updates to 32 pages of one bank run at 0.702 per cycle, limited
   by the one-port bank once the update buffer is full.
 - Copy engines hold three scheduler write entries each, so a move writes at
