@@ -163,23 +163,33 @@ extraction comes out a few picoseconds worse. A second run with
 resizer reached its buffer limit (3,499 endpoints, 4,311 buffers). The next
 run to try is a 5 ps margin.
 
-5.2 svr_ldec RAM write ports
-----------------------------
+5.2 svr_ldec RAM ports
+----------------------
 
-The store buffer and the assembly buffer are written straight from unit
-inputs (``lcmp_ldec_store_i`` and ``msch_rd_i``) into fakeregfile macros
-with no flop between. The macros need 50 ps of hold and the clock
-uncertainty adds 50 ps, so each of these bits starts 80 ps short of hold
-with ideal clocks. After clock tree synthesis the macro clock pins arrive
-about 145 ps later than the flops (454 ps against 309 ps at BC), and the
-worst path (``msch_rd_i[338]`` to ``u_return.u_asm_ram`` tile (0, 5)
-``wdata_in[18]``) is 170.8 ps short. The resizer inserted 9,518 hold
-buffers over 2,652 endpoints, reached its buffer limit at −84.8 ps and
+In the run of section 4, the store buffer and the assembly buffer were
+written straight from unit inputs (``lcmp_ldec_store_i`` and ``msch_rd_i``)
+into fakeregfile macros with no flop between. The macros need 50 ps of hold
+and the clock uncertainty adds 50 ps, so each of these bits started 80 ps
+short of hold with ideal clocks. After clock tree synthesis the macro clock
+pins arrived about 145 ps later than the flops (454 ps against 309 ps at
+BC), and the worst path (``msch_rd_i[338]`` to ``u_return.u_asm_ram`` tile
+(0, 5) ``wdata_in[18]``) was 170.8 ps short. The resizer inserted 9,518
+hold buffers over 2,652 endpoints, reached its buffer limit at −84.8 ps and
 stopped the flow. Setup slack at that point was 239.7 ps at WC. A second
 attempt with smaller macro clock clusters (``-macro_clustering_size 2
 -macro_clustering_max_diameter 30``) left the worst path 159.9 ps short.
-The remedy is in the RTL, which should register the store and read-return
-writes before they reach the RAM wrappers.
+
+The RTL has since been changed so that no port of the unit reaches a macro
+pin through logic alone, which a timing report of the synthesized unit
+confirms. The store write passes a register in ``svr_ldec_wram``, which
+forwards it to a read in the same or the next cycle, and read returns are
+registered before they address or write the assembly and read-info
+buffers. The store buffer read port is driven from the stage flops of
+locate, because a skid register behind the issue stage keeps the
+scheduler's ready out of the locate stall chain. The unit has not been
+placed since. Note that the flop-to-macro write paths still see the later
+macro clock pins after clock tree synthesis, so they will need hold buffers
+unless the macro clocks are balanced with the flops.
 
 5.3 svr_csr APB decode
 ----------------------

@@ -1770,6 +1770,9 @@ module tb_ldec;
         reset_release();
         repeat (250) @(posedge clk);
         reset_assert(2);
+        // A read heads the queue, because a write cannot be offered before
+        // its store entry is written after the release
+        env.issue_read(env.add_packed_page(2), 0, 1'b0);
         env.scenario_mixed();
         reset_release();
       end

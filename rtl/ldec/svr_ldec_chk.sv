@@ -26,7 +26,12 @@ module svr_ldec_chk
     input logic           ldec_eng_mark_valid_o,
     input logic           done_in_valid,
     input logic           done_in_ready,
-    input svr_ldec_done_t done_in
+    input svr_ldec_done_t done_in,
+    input logic           l1_valid,
+    input logic           l2_valid,
+    input logic           l3_valid,
+    input logic           skid_valid,
+    input logic           l3_retire
 );
 
   /* verilator lint_off UNUSEDSIGNAL */  // only the beat fields are checked
@@ -69,6 +74,33 @@ module svr_ldec_chk
     !rst_ni |-> !mdc_ldec_ready_o && !ldec_msch_valid_o && !ldec_hif_rd_valid_o &&
                 !ldec_hif_wr_valid_o && !ldec_csr_err_valid_o && !ldec_eng_rd_valid_o &&
                 !ldec_eng_mark_valid_o);
+
+  // ==========================================================================
+  // Locate occupancy
+  // ==========================================================================
+  // An accepted operation sits in one stage or in the skid register until
+  // issue retires it, and the skid register fills only behind a held issue
+  logic [2:0] locate_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locate_count_q <= '0;
+    end else begin
+      locate_count_q <= locate_count_q + 3'(mdc_ldec_valid_i && mdc_ldec_ready_o) - 3'(l3_retire);
+    end
+  end
+
+  a_locate_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(locate_count_q) == $countones({l1_valid, l2_valid, l3_valid, skid_valid}));
+
+  a_skid_behind_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    skid_valid |-> l3_valid);
+
+  a_retire_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l3_retire |-> l3_valid);
 
   // ==========================================================================
   // Requests
@@ -167,5 +199,10 @@ bind svr_ldec svr_ldec_chk u_svr_ldec_chk (
     .ldec_eng_mark_valid_o(ldec_eng_mark_valid_o),
     .done_in_valid        (done_in_valid),
     .done_in_ready        (done_in_ready),
-    .done_in              (done_in)
+    .done_in              (done_in),
+    .l1_valid             (u_locate.l1_valid_q),
+    .l2_valid             (u_locate.l2_valid_q),
+    .l3_valid             (u_locate.l3_valid_q),
+    .skid_valid           (u_locate.skid_valid_q),
+    .l3_retire            (u_locate.l3_retire)
 );

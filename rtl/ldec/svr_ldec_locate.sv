@@ -52,17 +52,23 @@ module svr_ldec_locate
   // ==========================================================================
   // Stall chain
   // ==========================================================================
+  // Stage 2 moves on whenever the skid register behind issue is empty, so
+  // the stall chain, ready to svr_mdc and the store buffer read port see
+  // only flops and never the scheduler's ready.
   logic l1_valid_q;
   logic l2_valid_q;
   logic l3_valid_q;
+  logic skid_valid_q;
   logic l1_en;
   logic l2_en;
   logic l3_en;
+  logic l3_free;
   logic l3_retire;
 
-  assign l3_en = !l3_valid_q || l3_retire;
-  assign l2_en = !l2_valid_q || l3_en;
-  assign l1_en = !l1_valid_q || l2_en;
+  assign l3_en   = !skid_valid_q;
+  assign l2_en   = !l2_valid_q || l3_en;
+  assign l1_en   = !l1_valid_q || l2_en;
+  assign l3_free = !l3_valid_q || l3_retire;
 
   // Ready stays low in reset and for the first cycle after it
   logic live_q;
@@ -83,9 +89,17 @@ module svr_ldec_locate
       if (l2_en) begin
         l2_valid_q <= l1_valid_q;
       end
-      if (l3_en) begin
-        l3_valid_q <= l2_valid_q;
+      if (l3_free) begin
+        l3_valid_q <= l2_valid_q || skid_valid_q;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+    end else begin
+      skid_valid_q <= !l3_free && (l2_valid_q || skid_valid_q);
     end
   end
 
@@ -340,34 +354,54 @@ module svr_ldec_locate
   // ==========================================================================
   // Stage 3: issue
   // ==========================================================================
-  logic                          l3_access_q;
-  logic                          l3_read_q;
-  logic                          l3_write_q;
-  logic                          l3_commit_q;
-  logic                          l3_two_beat_q;
-  logic                          l3_second_q;
-  logic           [         1:0] l3_credit_q;
-  svr_dreq_t                     l3_req_q;
-  logic           [MemAddrW-1:0] l3_addr1_q;
-  svr_wdata_t                    l3_beat0_q;
-  svr_wdata_t                    l3_beat1_q;
-  svr_ldec_done_t                l3_done_q;
-  svr_ldec_info_t                l3_info_q;
+  typedef struct packed {
+    logic                data_access;
+    logic                read;
+    logic                write;
+    logic                commit;
+    logic                two_beat;
+    logic [1:0]          credit;
+    svr_dreq_t           req;
+    logic [MemAddrW-1:0] addr1;
+    svr_wdata_t          beat0;
+    svr_wdata_t          beat1;
+    svr_ldec_done_t      done;
+    svr_ldec_info_t      info;
+  } issue_t;
+
+  issue_t l2_issue;
+  issue_t skid_q;
+  issue_t l3_q;
+  logic   l3_second_q;
+
+  always_comb begin
+    l2_issue.data_access = l2_access && l2_answer;
+    l2_issue.read        = l2_read;
+    l2_issue.write       = l2_write && l2_answer;
+    l2_issue.commit      = l2_commit;
+    l2_issue.two_beat    = l2_access && l2_two_beat;
+    l2_issue.credit      = l2_credit_left;
+    l2_issue.req         = l2_req;
+    l2_issue.addr1       = l2_addr1;
+    l2_issue.beat0       = l2_beat0;
+    l2_issue.beat1       = l2_beat1;
+    l2_issue.done        = l2_done;
+    l2_issue.info        = l2_info;
+  end
+
+  // Written on every move out of stage 2, and valid only when issue was
+  // held in that cycle
+  always_ff @(posedge clk_i) begin
+    if (l2_valid_q && l3_en) begin
+      skid_q <= l2_issue;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (l3_en && l2_valid_q) begin
-      l3_access_q   <= l2_access && l2_answer;
-      l3_read_q     <= l2_read;
-      l3_write_q    <= l2_write && l2_answer;
-      l3_commit_q   <= l2_commit;
-      l3_two_beat_q <= l2_access && l2_two_beat;
-      l3_credit_q   <= l2_credit_left;
-      l3_req_q      <= l2_req;
-      l3_addr1_q    <= l2_addr1;
-      l3_beat0_q    <= l2_beat0;
-      l3_beat1_q    <= l2_beat1;
-      l3_done_q     <= l2_done;
-      l3_info_q     <= l2_info;
+    if (l3_free && skid_valid_q) begin
+      l3_q <= skid_q;
+    end else if (l3_free && l2_valid_q) begin
+      l3_q <= l2_issue;
     end
   end
 
@@ -377,11 +411,11 @@ module svr_ldec_locate
   logic l3_local_retire;
 
   assign l3_accept       = ldec_msch_valid_o && ldec_msch_ready_i;
-  assign l3_last         = !l3_two_beat_q || l3_second_q;
-  assign l3_push         = l3_done_q.rd || l3_done_q.log;
+  assign l3_last         = !l3_q.two_beat || l3_second_q;
+  assign l3_push         = l3_q.done.rd || l3_q.done.log;
 
   // A local completion leaves once the completion queue can take it
-  assign l3_local_retire = l3_valid_q && !l3_access_q && (!l3_push || done_ready_i);
+  assign l3_local_retire = l3_valid_q && !l3_q.data_access && (!l3_push || done_ready_i);
   assign l3_retire       = l3_local_retire || (l3_accept && l3_last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -396,19 +430,19 @@ module svr_ldec_locate
   svr_rdctx_t l3_rdctx_second;
 
   always_comb begin
-    l3_rdctx_second        = svr_rdctx_t'(l3_req_q.ctx);
+    l3_rdctx_second        = svr_rdctx_t'(l3_q.req.ctx);
     l3_rdctx_second.second = 1'b1;
   end
 
-  assign ldec_msch_valid_o = l3_valid_q && l3_access_q;
+  assign ldec_msch_valid_o = l3_valid_q && l3_q.data_access;
 
   always_comb begin
-    ldec_msch_req_o   = l3_req_q;
-    ldec_msch_wdata_o = l3_write_q ? l3_beat0_q : '0;
+    ldec_msch_req_o   = l3_q.req;
+    ldec_msch_wdata_o = l3_q.write ? l3_q.beat0 : '0;
     if (l3_second_q) begin
-      ldec_msch_req_o.addr = l3_addr1_q;
-      ldec_msch_wdata_o    = l3_write_q ? l3_beat1_q : '0;
-      if (l3_read_q) begin
+      ldec_msch_req_o.addr = l3_q.addr1;
+      ldec_msch_wdata_o    = l3_q.write ? l3_q.beat1 : '0;
+      if (l3_q.read) begin
         ldec_msch_req_o.ctx = CtxW'(l3_rdctx_second);
       end
     end
@@ -416,14 +450,14 @@ module svr_ldec_locate
 
   // Write completion at acceptance of its last beat, or locally, with the
   // credits its beats did not take
-  assign ldec_hif_wr_valid_o  = l3_write_q && ((l3_accept && l3_last) || l3_local_retire);
-  assign ldec_hif_wr_o.trk    = l3_req_q.tag.idx[WrTrkW-1:0];
-  assign ldec_hif_wr_o.resp   = l3_access_q ? RespOkay : l3_done_q.resp;
-  assign ldec_hif_wr_o.credit = l3_credit_q;
-  assign ldec_hif_wr_o.part   = l3_req_q.part;
+  assign ldec_hif_wr_valid_o  = l3_q.write && ((l3_accept && l3_last) || l3_local_retire);
+  assign ldec_hif_wr_o.trk    = l3_q.req.tag.idx[WrTrkW-1:0];
+  assign ldec_hif_wr_o.resp   = l3_q.data_access ? RespOkay : l3_q.done.resp;
+  assign ldec_hif_wr_o.credit = l3_q.credit;
+  assign ldec_hif_wr_o.part   = l3_q.req.part;
 
-  assign done_valid_o         = l3_valid_q && !l3_access_q && l3_push;
-  assign done_o               = l3_done_q;
+  assign done_valid_o         = l3_valid_q && !l3_q.data_access && l3_push;
+  assign done_o               = l3_q.done;
 
   // Write marker: a commit leaves locate once every operation ahead of it
   // has had its last beat accepted
@@ -434,13 +468,13 @@ module svr_ldec_locate
     if (!rst_ni) begin
       mark_valid_q <= 1'b0;
     end else begin
-      mark_valid_q <= l3_local_retire && l3_commit_q;
+      mark_valid_q <= l3_local_retire && l3_q.commit;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (l3_local_retire && l3_commit_q) begin
-      mark_eng_q <= l3_req_q.tag.idx[EngW-1:0];
+    if (l3_local_retire && l3_q.commit) begin
+      mark_eng_q <= l3_q.req.tag.idx[EngW-1:0];
     end
   end
 
@@ -448,8 +482,8 @@ module svr_ldec_locate
   assign ldec_eng_mark_o       = mark_eng_q;
 
   // Line identity for the error report of a returning read
-  assign info_wr_en_o          = ldec_msch_valid_o && l3_read_q && !l3_second_q;
-  assign info_wr_idx_o         = asm_index(l3_req_q.tag);
-  assign info_wr_o             = l3_info_q;
+  assign info_wr_en_o          = ldec_msch_valid_o && l3_q.read && !l3_second_q;
+  assign info_wr_idx_o         = asm_index(l3_q.req.tag);
+  assign info_wr_o             = l3_q.info;
 
 endmodule

@@ -29,9 +29,12 @@ module svr_ldec_return
   // Return register
   // ==========================================================================
   // Returns are registered before they address or write the assembly and
-  // read-info macros, so no path from a port of the unit reaches a macro pin
-  logic     rtn_valid_q;
-  svr_drd_t rtn_q;
+  // read-info macros, so no path from a port of the unit reaches a macro pin.
+  // The entry index is formed ahead of the register, because it also selects
+  // the held bit and its decode fans out to all 256 of them.
+  logic                   rtn_valid_q;
+  svr_drd_t               rtn_q;
+  logic     [AsmIdxW-1:0] rtn_idx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -43,7 +46,8 @@ module svr_ldec_return
 
   always_ff @(posedge clk_i) begin
     if (msch_rd_valid_i) begin
-      rtn_q <= msch_rd_i;
+      rtn_q     <= msch_rd_i;
+      rtn_idx_q <= asm_index(msch_rd_i.tag);
     end
   end
 
@@ -59,11 +63,12 @@ module svr_ldec_return
   logic                      rtn_done;
   logic                      rtn_error;
   logic       [AsmWords-1:0] held_q;
+  logic       [AsmWords-1:0] held_flip;
 
   assign rtn_ctx = svr_rdctx_t'(rtn_q.ctx);
   assign rtn_take = rtn_valid_q;
   assign rtn_two_beat = rtn_ctx.two_beat;
-  assign rtn_idx = asm_index(rtn_q.tag);
+  assign rtn_idx = rtn_idx_q;
   assign rtn_held = held_q[rtn_idx];
   assign rtn_error = rtn_q.resp != RespOkay;
 
@@ -71,11 +76,15 @@ module svr_ldec_return
   assign rtn_park = rtn_take && rtn_two_beat && !rtn_held;
   assign rtn_done = rtn_take && !rtn_park;
 
+  // Either beat toggles the held bit of its entry. The toggle keeps the
+  // 256-way held select off the path into the held bits.
+  assign held_flip = AsmWords'(rtn_take && rtn_two_beat) << rtn_idx;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
-    end else if (rtn_take && rtn_two_beat) begin
-      held_q[rtn_idx] <= !rtn_held;
+    end else begin
+      held_q <= held_q ^ held_flip;
     end
   end
 

@@ -119,6 +119,8 @@ with ideal inputs. The following table gives the unit runs made since.
 | `svr_lcmp` | 19,459 | +834.2 ps (ready passed through from the descriptor cache to the host port) | `make synth-unit UNIT=lcmp` |
 | `svr_csr`, counter events at the unit inputs | 73,199 | +61.7 ps (beat partition into the 59-bit byte counter) | `make synth-unit UNIT=csr` |
 | `svr_csr`, counter events and clear registered | 72,971 | +296.4 ps (chunk availability into the error count) | `make synth-unit UNIT=csr` |
+| `svr_ldec`, issue stalled by the scheduler's ready | 72,707 | +253.0 ps (scheduler ready through the locate stall chain into the store buffer read forwarding) | `make synth-unit UNIT=ldec` |
+| `svr_ldec`, skid register behind issue, return index registered | 78,058 | +704.1 ps (stage-2 write into the store buffer read forwarding) | `make synth-unit UNIT=ldec` |
 
 The scheduler's select now registers the first two eligible entries in
 stage 1, so the launch path holds no search, and the run length is computed
