@@ -10,17 +10,38 @@ SLANG       ?= slang
 YOSYS       ?= yosys
 JOBS        ?= $(shell nproc)
 
-# Simulation builds: assertions on, random initial state, no -march=native
+# Simulation builds: assertions on, random initial state, no -march=native.
+# They compile at -O0 unless listed for -O1 below. Every C++ file is
+# compiled on its own, so that the compiler cache reuses each file that a
+# change leaves alone.
 VL_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
                 --x-assign unique --x-initial unique -Irtl/common -Idv/common \
-                -CFLAGS "-O1 -std=c++17" --output-split 20000
+                -CFLAGS "-O0 -std=c++17" --output-split 20000 --output-groups 0
+VL_SIM_OPT   := -CFLAGS -O1
 VL_RUN_ARGS  := +verilator+rand+reset+2
+
+# Compiler cache, kept in the build folder. A mutant copy under build/mutants
+# inherits these settings, so it shares the cache and the base folder.
+# The compiler runs with no locale set, because ccache hashes the locale and
+# Python sets LC_CTYPE for its children when none is set, which would make
+# every mutant build miss the cache.
+ifneq ($(shell command -v ccache 2> /dev/null),)
+export OBJCACHE          ?= env -u LANG -u LC_ALL -u LC_CTYPE -u LC_MESSAGES ccache
+export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR    ?= $(CURDIR)
+export CCACHE_NOHASHDIR  ?= true
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
 
 # Unit and top-level tests register themselves in TESTS through dv/*/*.mk
 TESTS :=
 include $(wildcard dv/*/*.mk)
 include $(wildcard model/model.mk)
 include $(wildcard formal/formal.mk)
+
+# Testbenches keep -O1 where -O0 would add about as much run time as it
+# saves in compile time, or more
+$(TB_TOP_BIN) $(HAZ_SVA_BIN) $(MSCH_BIN) $(QOS_BIN): VL_SIM_FLAGS += $(VL_SIM_OPT)
 
 .PHONY: all ci lint test elab model synth synth-unit pnr mutants clean $(addprefix test-,$(TESTS))
 
@@ -35,10 +56,10 @@ lint:
 # ----------------------------------------------------------------------------
 # test
 # ----------------------------------------------------------------------------
-# The top-level testbench is built once, ahead of its tests, which then run
-# side by side
-test: tb-build
-	@TEST_PAR_GROUPS=tb bash scripts/run_tests.sh $(TESTS)
+# The top-level testbench is built once, while the unit groups build, and
+# its tests then run side by side
+test:
+	@TEST_PAR_GROUPS=tb:tb-build bash scripts/run_tests.sh $(TESTS)
 
 # ----------------------------------------------------------------------------
 # elab

@@ -25,6 +25,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -207,6 +208,7 @@ def run_one(row, timeout, work_root):
         handle.write("\n".join(lines))
 
     log = open(os.path.join(work, "run.log"), "w")
+    start = time.monotonic()
     try:
         # build
         prereqs = build_targets(work, row["test"])
@@ -215,6 +217,7 @@ def run_one(row, timeout, work_root):
             log.write(output)
             if code != 0 or BUILD_FAILED.search(output):
                 return row, "build", "build failed (no kill)"
+        built = time.monotonic()
 
         # run
         code, output = make(work, [f"test-{row['test']}"], timeout)
@@ -223,6 +226,7 @@ def run_one(row, timeout, work_root):
         return row, "timeout", "wall-clock time-out (no kill)"
     finally:
         log.close()
+    row["seconds"] = f"{built - start:4.0f}s build {time.monotonic() - built:4.0f}s run"
 
     # Targets that build and run in one recipe report a build failure here
     if BUILD_FAILED.search(output):
@@ -262,6 +266,11 @@ def run(args):
     for row in skipped:
         print(f"{row['id']}  not run: test {row['test']} has not passed in build/logs/*.status")
     work_root = os.path.abspath(args.work)
+
+    # Mutant copies share the compiler cache of the tree, so that they compile
+    # only the files their fault changes
+    os.environ.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
+    os.environ.setdefault("CCACHE_BASEDIR", ROOT)
     unwaived = 0
     dropped = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -269,7 +278,8 @@ def run(args):
             survived = status in ("survived", "timeout", "noverdict")
             waived = survived and row["waiver"]
             print(f"{row['id']}  {row['unit']:5s} {row['kind']:7s} {row['operator']:13s} "
-                  f"{status:9s} {why}{'  (waived: ' + row['waiver'] + ')' if waived else ''}")
+                  f"{status:9s} {row.get('seconds', ''):20s} {why}"
+                  f"{'  (waived: ' + row['waiver'] + ')' if waived else ''}")
             if survived and not waived:
                 unwaived += 1
             if status in ("build", "gone"):
@@ -290,7 +300,7 @@ def main():
     one.add_argument("--test", required=True)
     one.add_argument("--seed", default="1")
     two = sub.add_parser("run")
-    two.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    two.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     two.add_argument("--timeout", type=int, default=900)
     two.add_argument("--only", default="", help="comma-separated row ids to run")
     two.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"),

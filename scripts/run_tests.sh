@@ -10,7 +10,7 @@ set -u
 cd "$(dirname "$0")/.."
 mkdir -p build/logs
 groups_max=${TEST_GROUPS:-4}
-group_par=${TEST_GROUP_PAR:-$(( $(nproc) > 4 ? 3 : 1 ))}
+group_par=${TEST_GROUP_PAR:-$(( $(nproc) > 3 ? 3 : $(nproc) ))}
 
 if [[ $# -eq 0 ]]; then
   echo "run_tests: no test registered" >&2
@@ -53,12 +53,32 @@ for t in "$@"; do
   rm -f "build/logs/$t.status"
 done
 
-# Tests of a group listed in TEST_PAR_GROUPS share a binary that the caller
-# has built already, so they run side by side, a few at a time; any other
-# group runs its tests one after another, and its first test builds.
+# A group listed in TEST_PAR_GROUPS as group:target shares one binary, which
+# the group builds with that make target first. Its tests then run side by
+# side, a few at a time, or fail with the build log when the build fails.
+# Any other group runs its tests one after another, and its first test builds.
+par_target() {
+  local spec
+  for spec in ${TEST_PAR_GROUPS:-}; do
+    if [[ "${spec%%:*}" == "$1" ]]; then
+      echo "${spec#*:}"
+      return 0
+    fi
+  done
+  return 1
+}
+
 run_group() {
-  local g=$1 t
-  if [[ " ${TEST_PAR_GROUPS:-} " == *" $g "* ]]; then
+  local g=$1 t target
+  if target=$(par_target "$g"); then
+    if ! make --no-print-directory "$target" > "build/logs/$g.build.log" 2>&1; then
+      for t in ${group_tests[$g]}; do
+        cp "build/logs/$g.build.log" "build/logs/$t.log"
+        echo FAIL > "build/logs/$t.status"
+        echo 0 > "build/logs/$t.time"
+      done
+      return
+    fi
     for t in ${group_tests[$g]}; do
       while [[ $(jobs -rp | wc -l) -ge $group_par ]]; do sleep 1; done
       run_one "$t" &
@@ -69,7 +89,14 @@ run_group() {
   fi
 }
 
+# Groups with a shared binary hold the longest runs, so they start first
+first=()
+rest=()
 for g in "${order[@]}"; do
+  if par_target "$g" > /dev/null; then first+=("$g"); else rest+=("$g"); fi
+done
+
+for g in "${first[@]}" "${rest[@]}"; do
   while [[ $(jobs -rp | wc -l) -ge $groups_max ]]; do sleep 1; done
   run_group "$g" &
 done

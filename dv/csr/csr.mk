@@ -6,6 +6,10 @@ CSR_BUILD := $(BUILD)/csr
 CSR_SRC   := $(shell cat rtl/svr_common.f rtl/svr_csr.f) rtl/csr/svr_csr_chk.sv dv/csr/tb_csr.sv
 CSR_BIN   := $(CSR_BUILD)/obj/tb_csr
 
+# Gate optimization is turned off for this testbench, where it takes about a
+# minute of Verilator time for a test that runs in about a second
+CSR_VL_FLAGS := -fno-gate
+
 TESTS += csr
 
 # Both headers are listed by name so that a constant missing from either
@@ -20,7 +24,7 @@ $(CSR_BIN): $(CSR_SRC) include/svr_regs.h include/svr_regs.svh dv/csr/regs_dump.
 	    -o $(CSR_BUILD)/regs_dump \
 	    || { echo "TEST FAILED: csr: build"; exit 1; }
 	$(CSR_BUILD)/regs_dump > $(CSR_BUILD)/regs_c.txt
-	$(VERILATOR) $(VL_SIM_FLAGS) -Iinclude -I$(CSR_BUILD) --top-module tb_csr \
+	$(VERILATOR) $(VL_SIM_FLAGS) $(CSR_VL_FLAGS) -Iinclude -I$(CSR_BUILD) --top-module tb_csr \
 	    --Mdir $(CSR_BUILD)/obj -o tb_csr $(CSR_SRC) > $(CSR_BUILD)/build.log 2>&1 \
 	    || { tail -40 $(CSR_BUILD)/build.log; echo "TEST FAILED: csr: build"; exit 1; }
 

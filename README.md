@@ -60,10 +60,16 @@ checkers), `make test` (every unit and top-level test on fixed seeds, with
 assertions on and random initial state, closing with a `N passed, N failed`
 line), `make elab` (Yosys elaboration with no latch, loop, undriven or
 multiply driven net) and `make mutants` (the drawn one-line faults of every
-unit whose tests passed). Targets outside CI: `make model` (rumur, installed
-from Debian by the target), `make formal`, `make synth` (the flow's synthesis
-of the whole design and setup timing at the slow corner) and `make pnr`
-(place and route unit by unit).
+unit whose tests passed). The Verilator C++ builds go through ccache, which
+`.ci/run` installs from Debian. Its cache is kept in `build/ccache` and shared
+with the mutant copies, so a mutant build reuses every compiled file that its
+fault leaves unchanged. Unit testbenches are compiled at `-O0`. The top-level
+testbench stays at `-O1`, and so do the hazard-order check and the scheduler
+and regulator testbenches, where `-O0` costs about as much run time as it
+saves in compile time, or more. Targets outside CI: `make model` (rumur,
+installed from Debian by the target), `make formal`, `make synth` (the flow's
+synthesis of the whole design and setup timing at the slow corner) and
+`make pnr` (place and route unit by unit).
 
 ## Results
 
