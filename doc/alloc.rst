@@ -128,23 +128,43 @@ Each pool keeps, per partition *p*, the use *u*, and the differences
 rule is a sign test of a register. It also keeps *x*\ :sub:`p` = *R* − *u* −
 own\ :sub:`p`, whose positive part is the partition's owed count, and
 *A* = shared − Σ max(0, *x*\ :sub:`p`), the shared entries that other
-partitions may take. An allocation for *p* with grow bit *g* follows this
-plan, with limit *Q* − *H* when *g* = 1 and *Q* otherwise:
+partitions may take. A chunk request names a half and is served from the
+lists of that half only, so that the two beats of a line crossing a chunk
+boundary stay in two banks. With ``bank_lsb`` below 9 every chunk is in
+half 0, and requests for either half are served from half 0. In the
+following plan, a list of the chunk pool means its half of the request. An
+allocation for *p* with grow bit *g* follows the first row that applies,
+with limit *Q* − *H* when *g* = 1 and *Q* otherwise:
 
 ===========================  ===============================  ========================================
 Condition                    Source                           Refused when
 ===========================  ===============================  ========================================
 *u* < *R*, own list holds    own list                         never
 entries
-*u* < *R*, own list empty    shared list                      *u* ≥ limit, or the shared list is empty
-*R* ≤ *u*                    shared list                      *u* ≥ limit, or *A* ≤ 0
+*u* < *R*, own list empty    shared list                      *u* ≥ limit, the shared list is empty,
+                                                              or *x* ≤ 0 and *A* ≤ 0
+*R* ≤ *u*, *A* > 0, shared   shared list                      *u* ≥ limit
+list holds entries
+*R* ≤ *u*, own list holds    own list (chunks only)           *u* ≥ limit, or *A* < 0
+entries
+*R* ≤ *u*, otherwise         none                             always
 ===========================  ===============================  ========================================
 
-A chunk request names a half. It is served from that half of the planned
-list when the half holds entries and from the other half otherwise, so with
-``bank_lsb`` below 9, when every chunk is in half 0, half 1 requests are
-served from half 0. The request waits, and is not refused, while the
-planned stack's top flop is being refreshed or filled.
+Below the reservation, the own entries of *p* may all be in the other half
+(*x* ≤ 0). A shared entry taken then is an ordinary shared allocation and
+lowers *A* by one, so it needs *A* > 0. At or above the reservation, an own
+entry of the requested half is a surplus that the rebalancer has not yet
+moved to the shared list. Taking it changes neither *x* nor *A*, as a move
+followed by a shared allocation would, and it is allowed while that
+allocation would be (*A* ≥ 0).
+
+A request whose half holds nothing that *p* may take is refused, although
+the other half may hold entries. The copy engine then ends the move as out
+of space (``MvNoSpace``), frees the chunks it was already given and
+releases the page. Because every page takes its chunk 0 from half 0, half 0
+can run dry before half 1 when most pages have an odd number of chunks.
+The request waits, and is not refused, while the planned stack's top flop
+is being refreshed or filled.
 
 Each pool makes one pop and one push per cycle. Pops go to a frame take
 first, then to the engines round-robin, then to the rebalancer. Pushes go
@@ -268,11 +288,16 @@ with random latency (4 to 60 cycles unless stated), random acceptance,
 responses in any order, foreign broadcasts, and one-shot read or write
 errors per stack. Its model keeps the set of free entries per pool and the
 use per partition, with no list membership. It checks every handout (the
-entry is free, and the plan allows it), every refusal (the plan refuses it
-with no free in flight applied), every offer cycle, and after each sync the
-DRAM stacks entry by entry against the free set, the halves of chunk
-stacks, the use counters and conservation. The following table lists the
-tests (``make test-alloc_<name>``).
+entry is free, a chunk is in the requested half, and the plan allows it),
+every refusal, every offer cycle, and after each sync the DRAM stacks entry
+by entry against the free set, the halves of chunk stacks, the use counters
+and conservation. A refusal is confirmed when, with no free in flight
+applied, the plan refuses it or, for a chunk, the requested half holds no
+more free entries than the reservation deficits of all partitions. A chunk
+half can also be refused for a few cycles while an own list holds a surplus
+that the rebalancer has not yet moved out. The model cannot see this, and
+the random tests keep enough shared entries in each half that it is not
+reached. The following table lists the tests (``make test-alloc_<name>``).
 
 ================  ==============================================================================
 Test              Checks
@@ -283,6 +308,9 @@ raise             a reservation raised in the cycle another partition starts dra
                   list: the other partition gets exactly the shared entries less the deficit
 headroom          growth stops at *Q* − *H*, repack allocations use the headroom, offers follow
 halves            chunk *k* from half *k* mod 2; with ``bank_lsb`` = 6 half 1 is served from half 0
+half_refuse       a half that holds nothing or only other partitions' reserved entries refuses,
+                  also a repack, while the other half holds shared entries; an own list in the
+                  other half leaves the shared half to a partition below its reservation
 push              range push order in DRAM, stack count, use counters unchanged
 spill_fill        3,000 entries per pool through fills and spills at 80 to 200 cycles latency
 spill_err         spill write error: list stopped, error logged with its address, lost counted
@@ -301,8 +329,8 @@ in reset, the stack shape (depth equals
 DRAM lines times 16 plus entries on chip, a top flop exactly when entries
 are on chip or a refresh is under way), conservation per pool, allocation
 only below the quota or the reservation, exact counters outside a
-recomputation, shared allocations only with *A* > 0, and ownership of one
-tracked entry.
+recomputation, shared allocations only with *A* > 0, chunk pops only from
+the requested half, and ownership of one tracked entry.
 
 The SymbiYosys proof (``formal/alloc``, ``bash formal/alloc/run_alloc_formal.sh``)
 runs one frame pool at two partitions, one engine, 3-bit entries (eight

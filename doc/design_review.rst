@@ -192,5 +192,6 @@ top-level test named here fails, the README's known issues say so.
        different rows, adding a precharge and activate to the read.
      - Medium
      - Chunk lists in two halves by a bank bit; chunk k of a page from half
-       k mod 2 (interface 12.1).
-     - ``alloc_halves``; top level ``tb_tier_chunk_halves``
+       k mod 2 (interface 12.1), with no fallback to the other half.
+     - ``alloc_halves``, ``alloc_half_refuse``; top level
+       ``tb_tier_chunk_halves``, ``tb_tier_rsv_quota_change``

@@ -479,6 +479,9 @@ layout is made only when its packed size plus two slots fits in seven chunks
 (3,584 bytes). Chunk *k* of a layout is taken from the half of the chunk
 pool whose DRAM address bit ``MSCH_MAP.BANK_LSB`` equals *k* mod 2, so the
 two beats of a line that crosses a chunk boundary are in different banks.
+When that half holds no chunk the partition may take, the allocation fails
+as in a full pool (section 12.2), although the other half may hold free
+chunks. When ``BANK_LSB`` is below 9 every chunk counts as half 0.
 
 Hotness: one host access in 2^``TIER_SAMPLE`` to a tiered page increments
 its saturating 4-bit hotness. A compressed page whose hotness reaches

@@ -279,6 +279,7 @@ module tb_alloc;
   typedef struct {
     int              pool;
     int              part;
+    ptr_t            ptr;
     longint unsigned at;
   } pend_t;
 
@@ -334,12 +335,44 @@ module tb_alloc;
     return free_n - owed >= 1;
   endfunction
 
-  function automatic void model_alloc(input int pool, input int p, input bit grow, input bit ok,
-                                      input ptr_t ptr, input string who);
+  // A chunk request is served from its own half only. With no list
+  // membership the model confirms a refusal of a half that, with no
+  // in-flight free applied, holds no more free entries than the reservation
+  // deficits of all partitions. The DUT may also refuse a fuller half for a
+  // few cycles while an own list holds a surplus not yet moved out, which
+  // this model reports as a failure.
+  function automatic bit half_short(input bit half);
+    int used[NumPart];
+    int free_n;
+    int owed;
+    free_n = 0;
+    foreach (m_free[PoolChunk][ptr]) free_n += int'(chunk_half(ptr) == half);
+    for (int q = 0; q < NumPart; q++) used[q] = m_used[PoolChunk][q];
+    foreach (m_pend[i]) begin
+      if (m_pend[i].pool == PoolChunk) begin
+        used[m_pend[i].part]++;
+        free_n -= int'(chunk_half(m_pend[i].ptr) == half);
+      end
+    end
+    owed = 0;
+    for (int q = 0; q < NumPart; q++) begin
+      if (pool_rsv(PoolChunk, q) > used[q]) owed += pool_rsv(PoolChunk, q) - used[q];
+    end
+    return free_n <= owed;
+  endfunction
+
+  function automatic void model_alloc(input int pool, input int p, input bit grow, input bit half,
+                                      input bit ok, input ptr_t ptr, input string who);
+    bit eff_half;
     expire_pend();
+    eff_half = half_valid() && half;
     if (ok) begin
       if (!m_free[pool].exists(ptr)) begin
         fail($sformatf("%s: pool %0d entry %h handed out while not free", who, pool, ptr));
+      end
+      if (pool == PoolChunk && chunk_half(ptr) != eff_half) begin
+        fail($sformatf("%s: chunk %h of half %0d for a half %0d request", who, ptr,
+                       chunk_half(ptr), eff_half));
       end
       if (!rule_ok(pool, p, grow, 1'b1)) begin
         fail($sformatf("%s: pool %0d part %0d grow %0d allocated against the rules (used %0d)",
@@ -350,10 +383,10 @@ module tb_alloc;
       m_used[pool][p]++;
       m_allocs++;
     end else begin
-      if (rule_ok(pool, p, grow, 1'b0)) begin
+      if (rule_ok(pool, p, grow, 1'b0) && !(pool == PoolChunk && half_short(eff_half))) begin
         if (m_exact) begin
-          fail($sformatf("%s: pool %0d part %0d grow %0d refused (used %0d, free %0d)", who,
-                         pool, p, grow, m_used[pool][p], m_free[pool].size()));
+          fail($sformatf("%s: pool %0d part %0d grow %0d half %0d refused (used %0d, free %0d)",
+                         who, pool, p, grow, eff_half, m_used[pool][p], m_free[pool].size()));
         end
         m_lenient++;
       end
@@ -365,7 +398,7 @@ module tb_alloc;
     if (m_free[pool].exists(ptr)) fail($sformatf("tb frees free entry %h", ptr));
     m_free[pool][ptr] = 1;
     m_used[pool][p]--;
-    m_pend.push_back('{pool: pool, part: p, at: cycle});
+    m_pend.push_back('{pool: pool, part: p, ptr: ptr, at: cycle});
   endfunction
 
   // ==========================================================================
@@ -400,7 +433,7 @@ module tb_alloc;
         svr_areq_t r;
         if (eng_open[e].size() == 0) fail("response without a request");
         r = eng_open[e].pop_front();
-        model_alloc(int'(r.chunk), int'(r.part), r.grow, rsp[e].ok, rsp[e].ptr,
+        model_alloc(int'(r.chunk), int'(r.part), r.grow, r.half, rsp[e].ok, rsp[e].ptr,
                     $sformatf("engine %0d", e));
         eng_done[e].push_back(rsp[e]);
         held_push(int'(r.chunk), int'(r.part), rsp[e]);
@@ -521,7 +554,7 @@ module tb_alloc;
       take_seen = 1'b0;
       r.ok  = 1'b1;
       r.ptr = take_seen_ptr;
-      model_alloc(PoolFrame, take_seen_part, 1'b1, 1'b1, take_seen_ptr, "take");
+      model_alloc(PoolFrame, take_seen_part, 1'b1, 1'b0, 1'b1, take_seen_ptr, "take");
       held_push(PoolFrame, take_seen_part, r);
       m_takes++;
     end
@@ -530,8 +563,12 @@ module tb_alloc;
   // ==========================================================================
   // Commands
   // ==========================================================================
+  function automatic bit half_valid();
+    return bank_lsb >= 9 && bank_lsb < 9 + ChunkPtrW;
+  endfunction
+
   function automatic logic chunk_half(input ptr_t ptr);
-    if (bank_lsb < 9 || bank_lsb >= 9 + ChunkPtrW) return 1'b0;
+    if (!half_valid()) return 1'b0;
     return ptr[bank_lsb-9];
   endfunction
 

@@ -70,15 +70,41 @@ task automatic expect_count(input int n_ok, input int got, input string what);
   if (n_ok != got) fail($sformatf("%s: %0d allocations succeeded, expected %0d", what, got, n_ok));
 endtask
 
-// Allocate until the first refusal and return the number that succeeded
+// Allocate until the first refusal and return the number that succeeded.
+// Chunks are drained half 0 first, then half 1, because each half refuses
+// on its own.
 task automatic drain(input int e, input bit chunk, input int p, input bit grow, input int max,
                      output int n);
   svr_arsp_t r;
   n = 0;
-  for (int i = 0; i < max; i++) begin
-    alloc_one(e, chunk, p, grow, 1'($urandom_range(1)), r);
-    if (!r.ok) break;
-    n++;
+  for (int h = 0; h <= int'(chunk); h++) begin
+    while (n < max) begin
+      alloc_one(e, chunk, p, grow, 1'(h), r);
+      if (!r.ok) break;
+      n++;
+    end
+  end
+endtask
+
+// Push count chunks of one half to a list, in runs that stay within the half
+task automatic push_half(input int list, input int base, input int count, input bit half);
+  int run;
+  int addr;
+  int left;
+  run  = 1 << (bank_lsb - 9);
+  addr = base;
+  left = count;
+  while (left > 0) begin
+    if (chunk_half(ChunkPtrW'(addr)) == half) begin
+      int n;
+      n = run - addr % run;
+      if (n > left) n = left;
+      push_range(1'b1, list, addr, n);
+      addr += n;
+      left -= n;
+    end else begin
+      addr += run - addr % run;
+    end
   end
 endtask
 
@@ -138,7 +164,8 @@ task automatic test_raise();
   push_range(1'b0, 0, 'h100, 10);
   push_range(1'b0, ListShared, 'h200, 60);
   push_range(1'b1, 0, 'h4000, 20);
-  push_range(1'b1, ListShared, 'h5000, 100);
+  // one half only, so that the requests and the rebalancer meet in it
+  push_half(ListShared, 'h5000, 100, 1'b0);
   wait_idle();
   if (frame_avail < 30 || chunk_avail < 50) fail("avail too small for the raise");
   // the raise and the other partition's requests arrive together
@@ -152,7 +179,7 @@ task automatic test_raise();
   end
   for (int i = 0; i < 100; i++) begin
     svr_areq_t q;
-    q = '{chunk: 1'b1, part: PartW'(1), grow: 1'b1, half: 1'($urandom_range(1))};
+    q = '{chunk: 1'b1, part: PartW'(1), grow: 1'b1, half: 1'b0};
     eng_todo[0].push_back(q);
   end
   wait_idle();
@@ -225,10 +252,60 @@ task automatic test_halves();
   set_part(0, 10, 0, 300, 0);
   push_range(1'b1, ListShared, 'h8000, 100);
   wait_idle();
-  drain(0, 1'b1, 0, 1'b1, 300, n);
+  n = 0;
+  for (int k = 0; k < 101; k++) begin
+    alloc_one(k % 2, 1'b1, 0, 1'b1, 1'(k % 2), r);
+    n += int'(r.ok);
+  end
   expect_count(100, n, "chunks with the bank bit below the chunk");
   wait_idle();
   free_all(1);
+  wait_idle(200);
+  do_sync();
+  read_stacks(1'b1);
+endtask
+
+// A half with nothing the partition may take refuses, whatever the other
+// half holds
+task automatic test_half_refuse();
+  svr_arsp_t r;
+  int        n;
+  set_part(0, 10, 0, 100, 0);
+  set_part(1, 10, 0, 100, 8);
+  set_part(2, 10, 0, 100, 8);
+  // own lists first, so that the rebalancer moves nothing
+  push_half(1, 'h9000, 8, 1'b1);
+  push_half(2, 'hA000, 8, 1'b1);
+  push_half(ListShared, 'h8000, 16, 1'b0);
+  wait_idle();
+
+  // shared entries in half 0 only, own entries of 1 and 2 in half 1
+  alloc_one(0, 1'b1, 0, 1'b1, 1'b1, r);
+  if (r.ok) fail($sformatf("half 1 request served with %h, half 1 holds reserved entries only",
+                           r.ptr));
+  alloc_one(1, 1'b1, 0, 1'b0, 1'b1, r);
+  if (r.ok) fail("half 1 repack request served from the other half");
+  alloc_one(0, 1'b1, 0, 1'b1, 1'b0, r);
+  if (!r.ok || chunk_half(r.ptr) != 1'b0) fail("half 0 request not served from half 0");
+
+  // own list in the other half: the shared half 0 serves, as a shared allocation
+  alloc_one(1, 1'b1, 1, 1'b1, 1'b0, r);
+  if (!r.ok || chunk_half(r.ptr) != 1'b0) fail("partition 1 half 0 request");
+  alloc_one(0, 1'b1, 1, 1'b1, 1'b1, r);
+  if (!r.ok || chunk_half(r.ptr) != 1'b1) fail("partition 1 half 1 request from its own list");
+  wait_idle();
+
+  // Partition 0 gets the 14 shared entries left in half 0, and in half 1 the
+  // own entry of partition 1 that its shared allocation made surplus and the
+  // rebalancer moved out.
+  drain(0, 1'b1, 0, 1'b1, 100, n);
+  expect_count(15, n, "partition 0 chunks beside the reservations");
+  alloc_one(1, 1'b1, 0, 1'b1, 1'b0, r);
+  if (r.ok) fail("half 0 request served after half 0 ran dry");
+  drain(1, 1'b1, 2, 1'b1, 100, n);
+  expect_count(8, n, "partition 2 chunks from its own half 1");
+  wait_idle();
+  free_all(3);
   wait_idle(200);
   do_sync();
   read_stacks(1'b1);
@@ -530,16 +607,17 @@ initial begin \
   end \
 end
 
-`SVR_ALLOC_TEST("alloc_random",     test_random())
-`SVR_ALLOC_TEST("alloc_reserve",    test_reserve())
-`SVR_ALLOC_TEST("alloc_raise",      test_raise())
-`SVR_ALLOC_TEST("alloc_headroom",   test_headroom())
-`SVR_ALLOC_TEST("alloc_halves",     test_halves())
-`SVR_ALLOC_TEST("alloc_push",       test_push())
-`SVR_ALLOC_TEST("alloc_spill_fill", test_spill_fill())
-`SVR_ALLOC_TEST("alloc_spill_err",  test_spill_err())
-`SVR_ALLOC_TEST("alloc_fill_err",   test_fill_err())
-`SVR_ALLOC_TEST("alloc_sync",       test_sync())
-`SVR_ALLOC_TEST("alloc_offer",      test_offer())
-`SVR_ALLOC_TEST("alloc_reset",      test_reset())
-`SVR_ALLOC_TEST("alloc_random_err", test_random_err())
+`SVR_ALLOC_TEST("alloc_random",      test_random())
+`SVR_ALLOC_TEST("alloc_reserve",     test_reserve())
+`SVR_ALLOC_TEST("alloc_raise",       test_raise())
+`SVR_ALLOC_TEST("alloc_headroom",    test_headroom())
+`SVR_ALLOC_TEST("alloc_halves",      test_halves())
+`SVR_ALLOC_TEST("alloc_half_refuse", test_half_refuse())
+`SVR_ALLOC_TEST("alloc_push",        test_push())
+`SVR_ALLOC_TEST("alloc_spill_fill",  test_spill_fill())
+`SVR_ALLOC_TEST("alloc_spill_err",   test_spill_err())
+`SVR_ALLOC_TEST("alloc_fill_err",    test_fill_err())
+`SVR_ALLOC_TEST("alloc_sync",        test_sync())
+`SVR_ALLOC_TEST("alloc_offer",       test_offer())
+`SVR_ALLOC_TEST("alloc_reset",       test_reset())
+`SVR_ALLOC_TEST("alloc_random_err",  test_random_err())

@@ -19,7 +19,7 @@ package svr_alloc_pkg;
   // ==========================================================================
   typedef enum logic [1:0] {
     KindFail      = 2'd0,   // quota, reservation or list refuses
-    KindOwn       = 2'd1,   // own list, use below the reservation
+    KindOwn       = 2'd1,   // own list
     KindOwnShared = 2'd2,   // shared list, use below the reservation and own list empty
     KindShared    = 2'd3    // shared list, use at or above the reservation
   } alloc_kind_e;

@@ -214,9 +214,8 @@ module svr_alloc_pool
   logic [NumPart-1:0] x_ge_0;
   logic [NumPart-1:0] x_ge_1;
   logic [NumPart-1:0] x_ge_2;
-  logic [NumPart-1:0] own_any;
-  logic               shared_any;
   logic               a_pos;
+  logic               a_ge_0;
 
   always_comb begin
     for (int unsigned p = 0; p < NumPart; p++) begin
@@ -228,48 +227,49 @@ module svr_alloc_pool
       x_ge_m1[p]  = x_ge_0[p] || &x_q[p];
       x_ge_1[p]   = is_pos(x_q[p]);
       x_ge_2[p]   = x_ge_0[p] && |x_q[p][AcctW-2:1];
-      own_any[p]  = 1'b0;
-      for (int unsigned h = 0; h < NumHalf; h++) begin
-        own_any[p] = own_any[p] || nonempty[own_stk(PartW'(p), h[0])];
-      end
-    end
-    shared_any = 1'b0;
-    for (int unsigned h = 0; h < NumHalf; h++) begin
-      shared_any = shared_any || nonempty[shared_stk(h[0])];
     end
   end
 
-  assign a_pos = is_pos(a_q);
+  assign a_pos  = is_pos(a_q);
+  assign a_ge_0 = !a_q[AcctW-1];
 
   // ==========================================================================
-  // Allocation plan per partition, for growth (1) and repack (0)
+  // Allocation plan
   // ==========================================================================
-  alloc_kind_e [NumPart-1:0][1:0] plan;
+  // Kind of an allocation from the two lists of one chunk half. Below the
+  // reservation the own entries may all sit in the other half (x <= 0), so a
+  // shared entry then needs A > 0 like any shared allocation. At or above
+  // the reservation an own entry of the half is a surplus not yet moved out,
+  // and taking it is a move plus a shared allocation, so it needs A >= 0.
+  function automatic alloc_kind_e plan_kind(input logic below_rsv, input logic limit_ok,
+                                            input logic owed, input logic a_positive,
+                                            input logic a_nonnegative, input logic own_filled,
+                                            input logic shared_filled);
+    alloc_kind_e kind;
+    if (below_rsv) begin
+      kind = own_filled ? KindOwn :
+             limit_ok && shared_filled && (owed || a_positive) ? KindOwnShared : KindFail;
+    end else begin
+      kind = limit_ok && a_positive && shared_filled ? KindShared :
+             NumHalf > 1 && limit_ok && a_nonnegative && own_filled ? KindOwn : KindFail;
+    end
+    return kind;
+  endfunction
+
+  // Growth plan per partition, for the frame offers and the free growth
+  // frame level. The frame pool has half 0 only.
+  alloc_kind_e [NumPart-1:0] grow_plan;
 
   always_comb begin
     for (int unsigned p = 0; p < NumPart; p++) begin
-      for (int unsigned g = 0; g < 2; g++) begin
-        logic limit_ok;
-        limit_ok = g != 0 ? grow_ok[p] : quota_ok[p];
-        if (lt_rsv[p]) begin
-          plan[p][g] = own_any[p] ? KindOwn :
-                       limit_ok && shared_any ? KindOwnShared : KindFail;
-        end else begin
-          plan[p][g] = limit_ok && a_pos ? KindShared : KindFail;
-        end
-      end
+      grow_plan[p] = plan_kind(lt_rsv[p], grow_ok[p], x_ge_1[p], a_pos, a_ge_0,
+                               nonempty[own_stk(PartW'(p), 1'b0)], nonempty[shared_stk(1'b0)]);
     end
   end
 
-  // Stack of a planned allocation; the requested half when it holds entries
   function automatic logic [StkW-1:0] plan_stk(input alloc_kind_e kind,
-                                               input logic [PartW-1:0] part, input logic half,
-                                               input logic [NumStk-1:0] filled);
-    logic [StkW-1:0] first;
-    logic [StkW-1:0] second;
-    first  = kind == KindOwn ? own_stk(part, half) : shared_stk(half);
-    second = kind == KindOwn ? own_stk(part, !half) : shared_stk(!half);
-    return (NumHalf == 1 || filled[first]) ? first : second;
+                                               input logic [PartW-1:0] part, input logic half);
+    return kind == KindOwn ? own_stk(part, half) : shared_stk(half);
   endfunction
 
   // ==========================================================================
@@ -292,10 +292,19 @@ module svr_alloc_pool
 
   assign take_go = IsChunk == 0 && take_i && serve;
 
+  // Chunk requests never fall back to the other half, which would put both
+  // beats of a line crossing a chunk boundary in one bank.
+  logic [NumEng-1:0] eng_half;
+
   always_comb begin
     for (int unsigned e = 0; e < NumEng; e++) begin
-      eng_kind[e] = plan[req_i[e].part][req_i[e].grow];
-      eng_stk[e]  = plan_stk(eng_kind[e], req_i[e].part, req_i[e].half, nonempty);
+      logic [PartW-1:0] part;
+      part        = req_i[e].part;
+      eng_half[e] = half_en && req_i[e].half;
+      eng_kind[e] = plan_kind(lt_rsv[part], req_i[e].grow ? grow_ok[part] : quota_ok[part],
+                              x_ge_1[part], a_pos, a_ge_0, nonempty[own_stk(part, eng_half[e])],
+                              nonempty[shared_stk(eng_half[e])]);
+      eng_stk[e]  = plan_stk(eng_kind[e], part, eng_half[e]);
       eng_can[e]  = req_valid_i[e] && serve && !take_go &&
                     (eng_kind[e] == KindFail || top_valid[eng_stk[e]]);
     end
@@ -695,7 +704,7 @@ module svr_alloc_pool
       grow_avail_q <= '0;
     end else if (!hold_q) begin
       for (int unsigned p = 0; p < NumPart; p++) begin
-        grow_avail_q[p] <= plan[p][1] != KindFail;
+        grow_avail_q[p] <= grow_plan[p] != KindFail;
       end
     end
   end
@@ -721,12 +730,12 @@ module svr_alloc_pool
         offer_kind_q <= {NumPart{KindFail}};
       end else begin
         for (int unsigned p = 0; p < NumPart; p++) begin
-          offer_kind_q[p] <= plan[p][1];
-          offer_stk_q[p]  <= plan_stk(plan[p][1], PartW'(p), 1'b0, nonempty);
-          offer_ok_q[p]   <= plan[p][1] != KindFail && !hold_q &&
+          offer_kind_q[p] <= grow_plan[p];
+          offer_stk_q[p]  <= plan_stk(grow_plan[p], PartW'(p), 1'b0);
+          offer_ok_q[p]   <= grow_plan[p] != KindFail && !hold_q &&
                              !(pop_acct && pop_part == PartW'(p)) &&
                              !(push_acct && push_part == PartW'(p)) &&
-                             !(plan[p][1] != KindOwn && a_change[AcctW-1]);
+                             !(grow_plan[p] != KindOwn && a_change[AcctW-1]);
         end
       end
     end

@@ -10,7 +10,8 @@ module svr_alloc_pool_chk
     parameter  int unsigned IsChunk = 0,
     localparam int unsigned NumHalf = (IsChunk != 0) ? 2 : 1,
     localparam int unsigned NumStk  = NumList * NumHalf,
-    localparam int unsigned StkW    = $clog2(NumStk)
+    localparam int unsigned StkW    = $clog2(NumStk),
+    localparam int unsigned EngIdxW = NumEng > 1 ? $clog2(NumEng) : 1
 ) (
     input logic                                      clk_i,
     input logic                                      rst_ni,
@@ -46,7 +47,10 @@ module svr_alloc_pool_chk
     input logic        [ NumEng-1:0]                 rsp_valid_o,
     input svr_arsp_t   [ NumEng-1:0]                 rsp_o,
     input logic        [NumPart-1:0]                 offer_valid_o,
-    input logic        [NumPart-1:0]                 grow_avail_o
+    input logic        [NumPart-1:0]                 grow_avail_o,
+    input alloc_preq_t [ NumEng-1:0]                 req_i,
+    input logic        [EngIdxW-1:0]                 eng_idx,
+    input logic                                      half_en
 );
 
   // ==========================================================================
@@ -134,6 +138,23 @@ module svr_alloc_pool_chk
     pop_acct && pop_du > 0 && pop_kind == KindShared |-> a_q > 0)
   else $fatal(1, "%m: a_never_lent");
 
+  // The same holds below the reservation once the own entries of the other
+  // half cover the deficit, and an own surplus above it needs A >= 0
+  logic pop_unowed;
+
+  assign pop_unowed = x_q[pop_part][AcctW-1] || x_q[pop_part] == '0;
+
+  a_never_lent_half :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pop_acct && pop_du > 0 && pop_kind == KindOwnShared && pop_unowed |-> a_q > 0)
+  else $fatal(1, "%m: a_never_lent_half");
+
+  a_surplus_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pop_acct && pop_du > 0 && pop_kind == KindOwn && used_q[pop_part] >= rsv_q[pop_part]
+    |-> !a_q[AcctW-1])
+  else $fatal(1, "%m: a_surplus_take");
+
   // ==========================================================================
   // Ownership of one tracked entry: the first entry handed out after reset
   // is not handed out again until it came back through a push
@@ -175,6 +196,18 @@ module svr_alloc_pool_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_valid_o[e] && rsp_o[e].ok && IsChunk == 0 |-> rsp_o[e].ptr[2:0] == '0)
     else $fatal(1, "%m: a_rsp_frame_aligned");
+  end
+
+  // ==========================================================================
+  // Chunk halves: an engine pops a stack of the half it asked for
+  // ==========================================================================
+  // The stack is checked rather than the pointer bit, because software may
+  // move the bank bit while entries are stacked under the old one.
+  if (IsChunk != 0) begin : g_half
+    a_chunk_half :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eng_pop |-> pop_stk[0] == (half_en && req_i[eng_idx].half))
+    else $fatal(1, "%m: a_chunk_half");
   end
 
   // ==========================================================================
