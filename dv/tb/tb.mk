@@ -6,7 +6,8 @@ TB_BUILD    := $(BUILD)/tb
 TB_TOP_BIN  := $(TB_BUILD)/top/tb_top
 TB_TOP_SRCS := dv/common/svr_traffic_pkg.sv dv/common/svr_ddr_model.sv \
                dv/common/svr_axi_host.sv dv/common/svr_apb_drv.sv dv/tb/tb_top.sv
-TB_TOP_INCS := dv/tb/tb_env.svh dv/tb/tb_tests.svh dv/tb/tb_tier_tests.svh dv/tb/tb_qos_tests.svh dv/tb/tb_review_tests.svh dv/model/svr_model_dpi.svh \
+TB_TOP_INCS := dv/tb/tb_env.svh dv/tb/tb_tests.svh dv/tb/tb_tier_tests.svh dv/tb/tb_qos_tests.svh dv/tb/tb_review_tests.svh \
+               dv/tb/tb_gap_tests.svh dv/model/svr_model_dpi.svh \
                include/svr_regs.svh
 TB_TOP_C    := $(addprefix dv/model/,svr_format.c svr_desc.c svr_dpi.c svr_sb.c svr_walk.c \
                svr_sb_dpi.c)
@@ -17,8 +18,10 @@ TB_QOS_TESTS :=
 -include dv/tb/tier_tests.mk
 -include dv/tb/qos_tests.mk
 -include dv/tb/review_tests.mk
+-include dv/tb/gap_tests.mk
 TB_TESTS    := regs bursts partial race evict backpressure slverr region_switch reset \
-               errlog random throughput wq_share $(TB_TIER_TESTS) $(TB_QOS_TESTS) $(TB_REVIEW_TESTS)
+               errlog random throughput wq_share $(TB_TIER_TESTS) $(TB_QOS_TESTS) \
+               $(TB_REVIEW_TESTS) $(TB_GAP_TESTS)
 
 TESTS += tb_ddr_model $(addprefix tb_,$(TB_TESTS))
 

@@ -247,6 +247,10 @@
   // ==========================================================================
   int part_limit[NumPart];
 
+  // +seed also moves the fixed traffic streams of the tiered tests, which
+  // are left as they are without it
+  int unsigned traffic_salt = 0;
+
   // A burst longer than the limit goes alone
   task automatic wait_room(int part, int lines);
     int guard = 0;

@@ -924,10 +924,15 @@
   initial begin
     int unsigned seed_arg;
     if (!$value$plusargs("test=%s", test_name)) test_name = "tb_random";
-    if ($value$plusargs("seed=%d", seed_arg)) seed = seed_arg;
-    else seed = 64'd1 + 64'(test_name.len()) * 64'd7919;
+    if ($value$plusargs("seed=%d", seed_arg)) begin
+      seed         = seed_arg;
+      traffic_salt = seed_arg;
+    end else seed = 64'd1 + 64'(test_name.len()) * 64'd7919;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = DefaultWatchdog;
     trace = $test$plusargs("trace");
+    // +no_bound leaves the completion bound unchecked, so that a run goes on
+    // to the checks behind a known overdue request
+    if ($test$plusargs("no_bound")) overdue_check = 1'b0;
     rng = seed_of(int'(seed));
     void'($urandom(int'(seed)));
 

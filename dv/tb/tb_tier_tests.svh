@@ -704,7 +704,7 @@
   // ==========================================================================
   task automatic tier_traffic(int part, int index, int first, int pages, int count,
                               int partial_pct, int unsigned seed_value);
-    longint unsigned state = seed_of(seed_value);
+    longint unsigned state = seed_of(seed_value + traffic_salt * 1009);
     for (int step = 0; step < count; step++) begin
       longint unsigned page = 64'(first) + next(state) % 64'(pages);
       longint unsigned addr = host_addr(index, page, int'(next(state) % 64));

@@ -375,5 +375,6 @@ module tb_top;
 `include "tb_tier_tests.svh"
 `include "tb_qos_tests.svh"
 `include "tb_review_tests.svh"
+`include "tb_gap_tests.svh"
 
 endmodule
