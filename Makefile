@@ -43,7 +43,7 @@ include $(wildcard formal/formal.mk)
 # saves in compile time, or more
 $(TB_TOP_BIN) $(HAZ_SVA_BIN) $(MSCH_BIN) $(QOS_BIN): VL_SIM_FLAGS += $(VL_SIM_OPT)
 
-.PHONY: all ci lint test elab model synth synth-unit pnr mutants clean $(addprefix test-,$(TESTS))
+.PHONY: all ci lint test elab model synth synth-unit pnr mutants coverage coverage-unit clean $(addprefix test-,$(TESTS))
 
 all: lint test elab
 
@@ -98,6 +98,22 @@ synth-unit:
 # ----------------------------------------------------------------------------
 mutants:
 	python3 scripts/mutants.py run
+
+# ----------------------------------------------------------------------------
+# coverage: line, branch and cover-point coverage of the tests (outside CI)
+# ----------------------------------------------------------------------------
+# Builds into $(BUILD)/coverage and writes the report to $(BUILD)/coverage/report.
+# coverage-unit leaves out the top-level testbench, whose coverage build is long.
+COV_TESTS      ?= $(TESTS)
+COV_UNIT_TESTS := $(filter-out tb_%,$(TESTS))
+
+coverage:
+	@JOBS=$(JOBS) COV_BUILD=$(BUILD)/coverage COV_RUN_ARGS='$(VL_RUN_ARGS)' \
+	  bash scripts/coverage.sh $(COV_TESTS)
+
+coverage-unit:
+	@JOBS=$(JOBS) COV_BUILD=$(BUILD)/coverage COV_RUN_ARGS='$(VL_RUN_ARGS)' \
+	  bash scripts/coverage.sh $(COV_UNIT_TESTS)
 
 # ----------------------------------------------------------------------------
 # pnr: the flow to route, unit by unit, with its checks (outside CI)

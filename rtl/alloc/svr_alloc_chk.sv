@@ -155,6 +155,26 @@ module svr_alloc_chk
     alloc_hif_wake_o == $past(alloc_mdc_frame_valid_o & ~$past(alloc_mdc_frame_valid_o)))
   else $fatal(1, "%m: a_wake_rise");
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  c_stack_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_csr_err_valid_o && alloc_csr_err_o.code == ErrStack);
+
+  c_alloc_both_engines :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) eng_alloc_req_valid_i == '1);
+
+  c_free_all_sources :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) free_valid_i == '1);
+
+  // parked first writes woken by a new frame
+  c_frame_wake :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) alloc_hif_wake_o != '0);
+
+  c_frame_wake_two_partitions :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) !$onehot0(alloc_hif_wake_o));
+
 endmodule
 
 bind svr_alloc svr_alloc_chk u_alloc_chk (.*);

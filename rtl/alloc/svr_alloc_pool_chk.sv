@@ -218,6 +218,30 @@ module svr_alloc_pool_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) (offer_valid_o & ~grow_avail_o) == '0)
   else $fatal(1, "%m: a_offer_avail");
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  logic [NumEng-1:0] rsp_ok;
+
+  always_comb begin
+    for (int unsigned e = 0; e < NumEng; e++) begin
+      rsp_ok[e] = rsp_o[e].ok;
+    end
+  end
+
+  c_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (rsp_valid_o & ~rsp_ok) != '0);
+
+  c_at_reservation :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pop_acct && pop_du > 0 &&
+    used_q[pop_part] == rsv_q[pop_part] && rsv_q[pop_part] != '0);
+
+  c_list_stopped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stopped != '0);
+
+  c_config_hold :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) hold_q);
+
 endmodule
 
 bind svr_alloc_pool svr_alloc_pool_chk #(

@@ -72,6 +72,21 @@ module svr_alloc_stack_chk
                                       $stable(xfer_wdata_o))
   else $fatal(1, "%m: a_xfer_stable");
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  c_stack_spill :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) spill_busy_q != '0);
+
+  c_stack_fill :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fill_busy_q != '0);
+
+  c_stack_stopped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stop_q != '0);
+
+  c_stack_spill_and_fill :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) spill_busy_q != '0 && fill_busy_q != '0);
+
 endmodule
 
 bind svr_alloc_stack svr_alloc_stack_chk #(

@@ -155,6 +155,31 @@ module svr_csr_chk
     ));
   end
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  c_commit_waits :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (csr_hif_region_hold_o & (hif_csr_region_busy_i | tier_csr_busy_i | rpk_csr_busy_i)) != '0);
+
+  c_flush_walk :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) csr_mdc_walk_req_o && !csr_mdc_walk_inval_o);
+
+  c_page_clear :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    csr_mdc_clear_valid_o && csr_mdc_clear_ready_i);
+
+  c_free_push :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    csr_alloc_push_valid_o && csr_alloc_push_ready_i);
+
+  c_pool_sync :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) alloc_csr_sync_done_i);
+
+  c_apb_slverr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_psel_i && apb_penable_i && apb_pready_o && apb_pslverr_o);
+
 endmodule
 
 bind svr_csr svr_csr_chk u_svr_csr_chk (

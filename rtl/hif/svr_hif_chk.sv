@@ -457,6 +457,45 @@ module svr_hif_chk
   ));
 `endif
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  c_read_slverr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s_rvalid_o && s_rready_i && s_rresp_o == RespSlverr);
+
+  c_read_decerr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s_rvalid_o && s_rready_i && s_rresp_o == RespDecerr);
+
+  c_write_slverr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s_bvalid_o && s_bready_i && s_bresp_o == RespSlverr);
+
+  c_write_decerr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s_bvalid_o && s_bready_i && s_bresp_o == RespDecerr);
+
+  c_merge_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    hif_lcmp_valid_o && hif_lcmp_ready_i && hif_lcmp_op_o.op == LopMerge);
+
+  c_read_trackers_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rd_free == '0);
+
+  c_write_trackers_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wr_free == '0);
+
+  c_read_behind_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) haz_rd_pw_valid != '0);
+
+  c_fence :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) eng_hif_fence_req_i != '0);
+
+  c_fence_waits :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    eng_hif_fence_req_i != '0 ##1 hif_eng_fence_done_o == '0);
+
 endmodule
 
 bind svr_hif svr_hif_chk u_chk (

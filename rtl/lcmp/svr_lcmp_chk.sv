@@ -84,6 +84,22 @@ module svr_lcmp_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     lcmp_mdc_valid_o && !out_write |-> lcmp_mdc_op_o.cmp == '0);
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  c_zero_line :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    lcmp_mdc_valid_o && lcmp_mdc_ready_i && lcmp_mdc_op_o.lop.op == LopWrite &&
+    lcmp_mdc_op_o.cmp.cls == '0);
+
+  c_raw_line :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    lcmp_mdc_valid_o && lcmp_mdc_ready_i && lcmp_mdc_op_o.lop.op == LopWrite &&
+    lcmp_mdc_op_o.cmp.cls == ClassW'(8));
+
+  c_held_by_cache :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) lcmp_mdc_valid_o && !lcmp_mdc_ready_i);
+
 endmodule
 
 bind svr_lcmp svr_lcmp_chk u_svr_lcmp_chk (

@@ -179,6 +179,67 @@ module svr_ldec_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_in_valid && done_in.copy |-> !done_in.log);
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  c_packed_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    mdc_ldec_valid_i && mdc_ldec_ready_o && mdc_ldec_op_i.lop.op == LopRead &&
+    mdc_ldec_op_i.place == PlacePacked);
+
+  c_slot_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    mdc_ldec_valid_i && mdc_ldec_ready_o && mdc_ldec_op_i.lop.op == LopWrite &&
+    mdc_ldec_op_i.place == PlaceSlot);
+
+  c_slot_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    mdc_ldec_valid_i && mdc_ldec_ready_o && mdc_ldec_op_i.lop.op == LopRead &&
+    mdc_ldec_op_i.place == PlaceSlot);
+
+  c_frame_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    mdc_ldec_valid_i && mdc_ldec_ready_o && mdc_ldec_op_i.lop.op == LopWrite &&
+    mdc_ldec_op_i.place == PlaceFrame);
+
+  c_copy_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ldec_eng_rd_valid_o);
+
+  c_decode_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ldec_csr_err_valid_o);
+
+  // packed lines over two beats, within a chunk and across a chunk boundary
+  logic [ChunkPtrW-1:0] req_chunk;
+  logic [ChunkPtrW-1:0] first_chunk_q;
+  logic                 read_second;
+  logic                 write_second;
+
+  assign req_chunk    = ldec_msch_req_o.addr[MemAddrW-1-:ChunkPtrW];
+  assign read_second  = req_fire && !ldec_msch_req_o.write && req_rdctx.second;
+  assign write_second = req_fire && ldec_msch_req_o.write && wr_beats_q == 2'd1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_chunk_q <= '0;
+    end else if (req_fire) begin
+      first_chunk_q <= req_chunk;
+    end
+  end
+
+  c_read_two_beats :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) read_second && req_chunk == first_chunk_q);
+
+  c_read_across_chunks :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) read_second && req_chunk != first_chunk_q);
+
+  c_write_two_beats :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    write_second && req_chunk == first_chunk_q);
+
+  c_write_across_chunks :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    write_second && req_chunk != first_chunk_q);
+
 endmodule
 
 bind svr_ldec svr_ldec_chk u_svr_ldec_chk (

@@ -52,7 +52,15 @@ module svr_mdc_chk
     input svr_pgref_t                               mdc_tier_append_o,
     input logic       [   NumPart-1:0]              tier_mdc_append_ok_i,
     input logic                                     eng_res_valid,
-    input logic                                     eng_res_retry
+    input logic                                     eng_res_retry,
+    input logic                                     mdc_hif_nack_valid_o,
+    input svr_nack_t                                mdc_hif_nack_o,
+    input logic                                     mdc_tier_promote_valid_o,
+    input logic       [   NumPart-1:0]              mdc_tier_force_o,
+    input logic       [   NumPart-1:0]              tier_mdc_lapfail_i,
+    input logic                                     mdc_rpk_req_valid_o,
+    input logic       [   NumPart-1:0]              rpk_mdc_capfail_i,
+    input logic                                     mdc_csr_clear_fail_o
 );
 
   logic mshr_dup;
@@ -167,6 +175,72 @@ module svr_mdc_chk
   a_mshr_unique :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !mshr_dup)
   else $fatal(1, "%m: a_mshr_unique");
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  logic nack_taken;
+  logic space_write;
+
+  assign nack_taken = mdc_hif_nack_valid_o;
+  assign space_write = mdc_ldec_valid_o && mdc_ldec_ready_i &&
+                       mdc_ldec_op_o.lop.op == LopWrite && mdc_ldec_op_o.err == ErrSpace;
+
+  // refusals, by cause
+  c_nack_mshr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    nack_taken && mdc_hif_nack_o.cause == NackMshr);
+
+  c_nack_frame :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    nack_taken && mdc_hif_nack_o.cause == NackFrame);
+
+  c_nack_move :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    nack_taken && mdc_hif_nack_o.cause == NackMove);
+
+  c_nack_repack :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    nack_taken && mdc_hif_nack_o.cause == NackRepack);
+
+  c_nack_ring :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    nack_taken && mdc_hif_nack_o.cause == NackRing);
+
+  // SLVERR for space: a page without storage waited for a frame, a page
+  // with chunks lost its repack for capacity or waited on its promotion
+  c_space_frame_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    space_write && mdc_ldec_op_o.desc.chunk[0] == '0);
+
+  c_space_stored :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    space_write && mdc_ldec_op_o.desc.chunk[0] != '0);
+
+  // tiering requests and reports
+  c_force_sweep :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) mdc_tier_force_o != '0);
+
+  c_lap_failed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tier_mdc_lapfail_i != '0);
+
+  c_capacity_failed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rpk_mdc_capfail_i != '0);
+
+  c_promote_request :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) mdc_tier_promote_valid_o);
+
+  c_repack_request :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) mdc_rpk_req_valid_o);
+
+  c_clear_failed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) mdc_csr_clear_fail_o);
+
+  c_victim_blocked :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q && nack && !victim_ok);
+
+  c_mshr_all_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) mshr_valid == '1);
 
 endmodule
 

@@ -35,7 +35,12 @@ module svr_copy_chk
     input logic               wr_quiet,
     input logic               pack_idle,
     input logic               mark_q,
-    input logic               fence_q
+    input logic               fence_q,
+    input logic               mdc_eng_rsp_valid_i,
+    input svr_ersp_t          mdc_eng_rsp_i,
+    input svr_mvcmd_t         cmd_i,
+    input svr_mvdone_t        done_o,
+    input logic               eng_err_valid_o
 );
 
   // ==========================================================================
@@ -141,9 +146,91 @@ module svr_copy_chk
       !eng_alloc_free_valid_o && !eng_msch_valid_o && !done_valid_o)
   else $fatal(1, "%m: a_reset_quiet");
 
-  // cmd_valid_i is part of the interface but has no property of its own
-  logic unused_ok;
-  assign unused_ok = cmd_valid_i;
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  // Responses go to both engines, so the engine's own id is taken from its ops
+  logic [EngW-1:0] own_eng_q;
+  logic            own_rsp;
+  logic            commit_dirty;
+  logic            commit_ok;
+  logic [     1:0] dirty_fails_q;
+
+  assign own_rsp = mdc_eng_rsp_valid_i && mdc_eng_rsp_i.eng == own_eng_q;
+  assign commit_dirty = own_rsp && mdc_eng_rsp_i.op == LopCommit &&
+                        mdc_eng_rsp_i.status == EngDirty;
+  assign commit_ok = own_rsp && mdc_eng_rsp_i.op == LopCommit && mdc_eng_rsp_i.status == EngOk;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_eng_q     <= '0;
+      dirty_fails_q <= '0;
+    end else begin
+      if (eng_mdc_valid_o) begin
+        own_eng_q <= eng_mdc_op_o.eng;
+      end
+      if (cmd_valid_i && cmd_ready_o) begin
+        dirty_fails_q <= '0;
+      end else if (commit_dirty && dirty_fails_q != 2'd3) begin
+        dirty_fails_q <= dirty_fails_q + 2'd1;
+      end
+    end
+  end
+
+  // commit outcomes
+  c_commit_dirty :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_dirty);
+
+  c_commit_dirty_second :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_dirty && dirty_fails_q == 2'd1);
+
+  c_commit_after_recopy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_ok && dirty_fails_q != 2'd0);
+
+  c_commit_after_hold :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_ok && dirty_fails_q == 2'd2);
+
+  c_commit_poisoned :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    own_rsp && mdc_eng_rsp_i.op == LopCommit && mdc_eng_rsp_i.status == EngPoison);
+
+  // commands and move outcomes
+  c_cmd_hold :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cmd_valid_i && cmd_ready_o && cmd_i.hold);
+
+  c_demote_committed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && done_o.kind == MoveDemote && done_o.status == MvCommitted);
+
+  c_promote_committed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && done_o.kind == MovePromote && done_o.status == MvCommitted);
+
+  c_repack_committed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && done_o.kind == MoveRepack && done_o.status == MvCommitted);
+
+  c_repack_promoted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && done_o.status == MvPromoted);
+
+  c_move_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o && done_o.status == MvBusy);
+
+  c_demote_skipped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && done_o.kind == MoveDemote && done_o.status == MvSkipped);
+
+  c_move_no_space :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && done_o.status == MvNoSpace);
+
+  c_move_aborted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && done_o.status == MvAborted);
+
+  c_copy_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) eng_err_valid_o);
 
 endmodule
 

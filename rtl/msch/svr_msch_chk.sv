@@ -286,6 +286,29 @@ module svr_msch_chk
       m_awvalid_o && !m_awready_i
   ) && w_count == aw_count |-> m_wvalid_o);
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  c_read_queue_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_q == '1);
+
+  c_write_queue_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_q == '1);
+
+  c_forward :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fwd_dec);
+
+  c_narrow_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    m_awvalid_o && m_awready_i && m_awsize_o == 3'd5);
+
+  c_narrow_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    m_arvalid_o && m_arready_i && m_arsize_o == 3'd5);
+
+  c_memory_stalls_aw :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) m_awvalid_o && !m_awready_i);
+
 endmodule
 
 bind svr_msch svr_msch_chk u_svr_msch_chk (

@@ -159,6 +159,29 @@ module svr_qos_chk
   end
 `endif
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  logic host_below_zero;
+
+  assign host_below_zero = $signed(host_tokens[hif_disp_part_i]) < 0;
+
+  c_excess_grant :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    hif_disp_valid_i && qos_hif_prio_o[hif_disp_part_i] == PrioExcess);
+
+  c_held_without_tokens :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (hif_qos_want_i & ~qos_hif_allow_o) != '0);
+
+  c_host_bucket_below_zero :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) hif_disp_valid_i && host_below_zero);
+
+  c_move_waits_for_tokens :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) qos_eng_bg_ok_o != '1);
+
+  c_two_moves_start :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) eng_qos_start_valid_i == '1);
+
 endmodule
 
 bind svr_qos svr_qos_chk u_chk (

@@ -91,6 +91,35 @@ module svr_rpk_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid |-> active_q)
   else $fatal(1, "%m: a_one_move");
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  // requests dropped and joined
+  c_request_dropped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    mdc_rpk_req_valid_i && !req_take && !req_join);
+
+  c_request_joined :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) req_join);
+
+  c_waits_for_tokens :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    !active_q && (pend_q & ~qos_rpk_bg_ok_i) != '0);
+
+  c_two_pending :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) !$onehot0(pend_q));
+
+  logic [NumPart-1:0] pend_on_commit;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      pend_on_commit[p] = pend_q[p] && csr_rpk_region_hold_i[pend_pg_q[p].region];
+    end
+  end
+
+  c_held_by_commit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pend_on_commit != '0);
+
 endmodule
 
 bind svr_rpk svr_rpk_chk u_rpk_chk (.*);

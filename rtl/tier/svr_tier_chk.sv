@@ -34,7 +34,9 @@ module svr_tier_chk
     input logic                       age_ready,
     input svr_eop_t                   age_op,
     input logic                       ring_valid,
-    input svr_dreq_t                  ring_req
+    input svr_dreq_t                  ring_req,
+    input logic       [  NumPart-1:0] mdc_tier_force_i,
+    input logic                       mdc_tier_promote_valid_i
 );
 
   // ==========================================================================
@@ -135,6 +137,55 @@ module svr_tier_chk
     ring_valid |-> ring_req.tag.src == SrcRing && ring_req.prio == PrioBg && !ring_req.narrow &&
                    ring_req.tag.idx[PartW-1:0] == ring_req.part)
   else $fatal(1, "%m: a_ring_req");
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  // forced laps
+  logic [NumPart-1:0] force_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      force_q <= '0;
+    end else begin
+      force_q <= mdc_tier_force_i;
+    end
+  end
+
+  c_lap_failed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tier_mdc_lapfail_o != '0);
+
+  c_lap_frees_frame :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (mdc_tier_force_i & alloc_tier_freed_i) != '0);
+
+  c_force_released :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (force_q & ~mdc_tier_force_i & ~tier_mdc_lapfail_o) != '0);
+
+  c_forced_look_up :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    age_valid && age_ready && age_op.force_age);
+
+  c_force_and_promote :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    mdc_tier_force_i != '0 && mdc_tier_promote_valid_i);
+
+  c_demote_start :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cmd_go && cmd_q.kind == MoveDemote);
+
+  c_promote_start :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cmd_go && cmd_q.kind == MovePromote);
+
+  c_move_withheld :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_valid_q && csr_tier_region_hold_i[cmd_q.pg.region]);
+
+  c_ring_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ring_valid && ring_req.write);
+
+  c_ring_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ring_valid && !ring_req.write);
 
 endmodule
 

@@ -1,0 +1,518 @@
+==============================
+Svir-IMC Verification Plan
+==============================
+
+1 Verification Environment
+==========================
+
+Svir-IMC is verified in simulation against one transaction-level reference
+model in C (``dv/model``), which owns the host-visible memory image, the
+compression format, the descriptor layout and the allocator accounting. The
+model and the tests are written from the interface specification. The
+top-level testbench (``dv/tb``) drives the host port with per-partition
+traffic generators, the register port with an APB4 driver and the memory
+port with a DDR5 model of programmable latency, bank-conflict delay and
+back-pressure. Its scoreboard checks every R beat and B response, holds
+every burst to the completion bound, and at quiescence walks the
+descriptors in the DRAM model and decodes every page.
+
+The hardest units have testbenches of their own: the host port, the
+descriptor cache, the compressor, the decompressor, the scheduler, the
+allocator, the copy engines, the tiering unit, the regulator and the
+register block. Expected values come from the model or from a behavioural
+twin in the testbench, never from the design.
+
+Every unit carries a bound checker (``rtl/<unit>/*_chk.sv``) with concurrent
+assertions on its handshakes, FIFOs and invariants, and with the cover
+points of section 4. Checkers are bound into every build, unit and top
+level, and an assertion failure ends the test. Every test runs from random
+initial state (``+verilator+rand+reset+2``) on a fixed seed.
+
+The following table lists the other sign-off runs.
+
+=================  ===============================================================
+Target             Run
+=================  ===============================================================
+``make test``      every unit and top-level test, with assertions on
+``make formal``    SymbiYosys proofs of hazard ordering, allocator ownership and
+                   conservation, and the regulator's minimum grant
+``make model``     Murphi models of page moves and of the descriptor pipeline
+``make mutants``   the drawn one-line faults of ``dv/mutants/mutants.tsv``
+``make coverage``  line, branch and cover-point coverage of every test (section 2)
+=================  ===============================================================
+
+2 Coverage Stage
+================
+
+2.1 Operation
+-------------
+
+``make coverage`` builds every unit testbench and the top-level testbench
+again with Verilator line coverage (statement blocks and the arms of every
+``if``, ``case`` and conditional operator) and user coverage (the cover
+properties of section 4), into ``$(BUILD)/coverage``. Toggle coverage is not
+collected. ``make coverage-unit`` does the same without the top-level
+testbench, whose coverage build is the longest, and ``COV_TESTS`` names a
+subset of the tests. The stage is not part of ``make ci``.
+
+Every test runs on its fixed seed through the test runner and writes its own
+data file. Two groups of tests run side by side, unit builds take one core
+and the top-level tests run ``JOBS`` less one at a time, so ``JOBS=2`` keeps
+the stage to two cores. A test that stops on an error still writes its data,
+because the coverage build links a fatal handler
+(``dv/coverage/svr_cov_fatal.cpp``) that writes it before the exit. The data
+files are merged with ``verilator_coverage``, which also writes an lcov file
+and annotated sources.
+
+The following table lists the outputs under ``$(BUILD)/coverage``.
+
+======================  =============================================================
+File                    Contents
+======================  =============================================================
+``report/summary.txt``  the unit table, the cover point table and the list of holes
+``report/units.txt``    lines and branches hit and total per unit, with percentages
+``report/covers.txt``   every cover point with its hit count, the number of tests
+                        that hit it and the first three of them
+``report/holes.txt``    every cover point never hit
+``report/missed.txt``   every line and branch not hit, by file and line
+``merged.dat``          merged coverage data
+``merged.info``         the same in lcov format
+``annotate/``           sources annotated with their counts
+``tests.txt``           test results of the coverage run
+======================  =============================================================
+
+2.2 Measures
+------------
+
+A unit is a folder of ``rtl/`` (``top`` is ``rtl/svr_imc.sv``). A line is
+every source line that a line or branch point spans, and it is hit when any
+point spanning it was hit. Points are counted per source location, so a
+location is hit when any instance or parameter set of its module hit it in
+any test. A cover point counts the cycles in which its property held, summed
+over the instances of its checker. The cover points are found in the sources
+of the bound checkers, so a point that no test build contains is still listed,
+as a hole in no test build.
+
+2.3 Result
+----------
+
+The target fails when a tool is missing, a build fails, a test that runs a
+Verilated model leaves no data file, a data file cannot be parsed, a user
+point matches no cover property of the checkers, or an exclusion has no
+reason. A missing data file is a failure, never a zero. The target does not
+fail on holes. Units below 90% of their lines or branches are listed, every
+line and branch not hit is written to ``report/missed.txt``, and every cover
+point never hit is listed as a hole. A test that fails in the coverage run is
+listed and its data is counted, because the verdict on tests belongs to
+``make test``.
+
+2.4 Exclusions
+--------------
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line, as a
+file pattern, the lines (``all``, a line number, a range or a regular
+expression on the source line) and the reason. The following table gives the
+rules.
+
+============================  ===================================================
+Excluded                      Reason
+============================  ===================================================
+bound checkers                assertions and cover points, measured by the cover
+                              points of section 4 instead
+ASAP7 macro models            simulation models of the PDK's macros, which the
+                              layout replaces
+``$fatal`` and ``$error``     failure actions of assertions, which run only when
+                              a check fails
+============================  ===================================================
+
+2.5 Results
+-----------
+
+``make coverage JOBS=2`` was run on every test of ``make test`` that runs a
+Verilated model, 155 unit tests and 59 top-level tests, on their fixed
+seeds. 211 passed and three failed, each listed in ``dv/known_failures.txt``
+(``tb_tier_random``, ``tb_qos_isolation``, ``tb_tier_latency``), and the data
+of those three is counted. The following table gives the figures. Verilator
+places no point on a continuous assignment, so the line and branch figures
+cover procedural code only. The top module ``svr_imc`` has no procedural code
+and so no point.
+
+=======  ==================  =====  =====================  =====  ========
+Unit     Lines hit / total   %      Branches hit / total   %      Excluded
+=======  ==================  =====  =====================  =====  ========
+alloc    657 / 661           99.4   207 / 218              95.0   103
+common   58 / 58             100.0  38 / 38                100.0  91
+csr      432 / 434           99.5   113 / 118              95.8   0
+hif      913 / 915           99.8   335 / 336              99.7   124
+lcmp     106 / 106           100.0  18 / 18                100.0  0
+ldec     336 / 336           100.0  101 / 102              99.0   16
+mdc      1,402 / 1,419       98.8   428 / 430              99.5   36
+move     529 / 534           99.1   191 / 192              99.5   17
+msch     847 / 847           100.0  251 / 252              99.6   9
+qos      30 / 30             100.0  20 / 20                100.0  28
+rpk      40 / 41             97.6   23 / 24                95.8   0
+tier     427 / 431           99.1   173 / 174              99.4   16
+all      5,777 / 5,812       99.4   1,898 / 1,922          98.8   440
+=======  ==================  =====  =====================  =====  ========
+
+Every unit is above 90% of its lines and branches. The unit tests alone
+(``make coverage-unit``) reach 99.3% of lines and 98.4% of branches, so the
+top-level tests add little code that the unit tests miss. Of the 108 cover
+points, 106 were hit in that run.
+
+``c_held_by_commit`` (``svr_rpk_chk``) was a hole of that run because its
+property looked at the slot picked by the repack arbiter, which never picks
+a slot held for a region commit. It now looks at every pending slot, and
+``make coverage COV_TESTS="move_rpk_slots move_rpk_hold move_rpk_wait
+move_bucket move_repack_slots"`` hit it in ``move_rpk_hold`` (600 cycles),
+with those five tests passing. The one hole left is
+``c_force_and_promote`` (``svr_tier_chk``): no test raises a promotion
+request in a cycle in which a partition's sweep is forced, so a promotion
+that meets a forced sweep is not exercised.
+
+3 Features and Tests
+====================
+
+3.1 Host port and ordering
+--------------------------
+
+The following table maps the host-side features of the interface
+specification to their tests. Unit tests are named by their make target
+without the ``test-`` prefix.
+
+=============================  ============  ==========================================  ==========================================
+Feature                        Section       Unit tests                                  Top-level tests
+=============================  ============  ==========================================  ==========================================
+Reset, access in the first     3             ``hif_reset``, ``mdc_reset``,               ``tb_reset``
+cycle after it                               ``msch_reset``, ``lcmp_reset``,
+                                             ``ldec_reset``, ``alloc_reset``,
+                                             ``qos_reset``, ``common_cells``
+Region lookup, DECERR          4.1, 5.4      ``hif_errors``                              ``tb_slverr``, ``tb_errlog``
+Region changes under traffic   4.2, 12.8     ``tier_region_hold``, ``move_fence``        ``tb_region_switch``,
+                                                                                         ``tb_tier_mode_change``,
+                                                                                         ``tb_tier_commit_move``
+Bursts, narrow sizes, WRAP,    5.1           ``hif_bursts``                              ``tb_bursts``
+FIXED
+Reads, per-ID order            5.2           ``hif_basic``, ``hif_random``,              ``tb_random``, ``tb_backpressure``
+                                             ``hif_backpressure``
+Writes, strobes, partial       5.3           ``hif_basic``, ``lcmp_directed``            ``tb_partial``,
+writes with merge read                                                                   ``tb_partial_read_stream``
+Malformed bursts, exclusive    5.4           ``hif_errors``                              ``tb_slverr``
+access
+Same-line ordering             6.1, 6.2      ``hif_hazard``, ``hif_random``,             ``tb_race``, ``tb_random``
+                                             ``hif_fence``
+Meetings on a descriptor       6.3           ``mdc_hit_miss``, ``mdc_evict``,            ``tb_evict``
+                                             ``mdc_wb_order``,
+                                             ``mdc_stall_same_page``
+Tracker minimum and maximum    6.3           ``hif_trackers``, ``hif_share``             ``tb_qos_isolation``
+per partition
+Completion bound, MSHR retry   6.4           ``hif_nack``, ``hif_timer``,                every top-level test (scoreboard
+                                             ``mdc_nack``                                bound), ``tb_throttled_aw``
+=============================  ============  ==========================================  ==========================================
+
+3.2 Data path and memory port
+-----------------------------
+
+The following table maps the data path and the memory port to their tests.
+
+=============================  ============  ==========================================  ==========================================
+Feature                        Section       Unit tests                                  Top-level tests
+=============================  ============  ==========================================  ==========================================
+Compression forms and classes  8             ``lcmp_directed``, ``lcmp_random``,         ``tb_random``,
+                                             ``lcmp_backpressure``, ``refmodel``,        ``tb_tier_inplace_forms``
+                                             ``refmodel_dpi``
+Home-slot layout, narrow       7, 8.1        ``ldec_home``, ``ldec_home_classes``,       ``tb_random``, ``tb_throughput``
+transfers                                    ``ldec_stream``
+Packed layout, lines across    12.1          ``ldec_packed``, ``ldec_flat``,             ``tb_tier_inplace_cross``
+chunks                                       ``ldec_copy``, ``ldec_mark``
+Decode errors                  9             ``ldec_errors``, ``ldec_random``            ``tb_slverr``
+Store-buffer forwarding        6.2           ``ldec_store_fwd``                          ``tb_race``
+Scheduler queues, rows,        7             ``msch_random``, ``msch_runs``,             ``tb_throughput``, ``tb_backpressure``
+watermarks, drain                            ``msch_watermark``, ``msch_drain``,
+                                             ``msch_dr6``, ``msch_stream``,
+                                             ``msch_lanes``, ``msch_lanes_slow``,
+                                             ``msch_two_beat``, ``msch_aw_w``
+Read-after-write forwarding,   6.3, 7        ``msch_fwd``, ``msch_fwd_launch``,          ``tb_race``
+merges                                       ``msch_fwd_fair``, ``msch_merge``,
+                                             ``msch_merge_stream``
+Priorities and age limit       12.5          ``msch_prio``, ``msch_age``                 ``tb_qos_isolation``
+Write-queue share              12.9          ``msch_reserve``, ``msch_credit``,          ``tb_wq_share``
+                                             ``hif_share``, ``hif_tier_credit``
+Downstream errors              9             ``msch_slverr``, ``msch_fwd_slverr``,       ``tb_slverr``, ``tb_errlog``
+                                             ``mdc_fill_err``, ``mdc_wb_err``,
+                                             ``mdc_wb_err_remiss``,
+                                             ``mdc_wb_err_turns``, ``mdc_poison``,
+                                             ``mdc_poison_fill_err``,
+                                             ``mdc_poison_fetch_fail``
+Flush and page clear           11, 12.1      ``mdc_walk_clear``, ``mdc_walk_traffic``,   ``tb_regs``, ``tb_tier_r31``,
+                                             ``mdc_clear_traffic``,                      ``tb_tier_r31_clear``,
+                                             ``mdc_clear_pinned``,                       ``tb_tier_r31_midclear``
+                                             ``mdc_tier_clear_locked``
+Registers, error log,          11, 9         ``csr``                                     ``tb_regs``, ``tb_errlog``
+interrupt
+RAM wrappers on ASAP7 macro    \-            ``common_cells_asap7``,                     \-
+models                                       ``alloc_random_asap7``,
+                                             ``mdc_random_asap7``,
+                                             ``tier_random_asap7``
+=============================  ============  ==========================================  ==========================================
+
+3.3 Tiered mode
+---------------
+
+The following table maps tiered mode to its tests.
+
+=============================  ============  ==========================================  ==========================================
+Feature                        Section       Unit tests                                  Top-level tests
+=============================  ============  ==========================================  ==========================================
+Tiered pages, first write,     12.1          ``mdc_tier_place``, ``mdc_tier_hot``,       ``tb_tier_first_write``,
+slots, hotness                               ``mdc_tier_age``                            ``tb_tier_grow_read``,
+                                                                                         ``tb_tier_grow_inflight``
+Allocation, quotas,            12.2          ``alloc_random``, ``alloc_reserve``,        ``tb_tier_frame_reuse``,
+reservations, headroom                       ``alloc_raise``, ``alloc_headroom``,        ``tb_tier_rsv_refuse``,
+                                             ``alloc_offer``, ``alloc_random_err``       ``tb_tier_rsv_quota_change``
+Chunk halves, free-range push  12.1, 12.2    ``alloc_halves``, ``alloc_push``            ``tb_tier_chunk_halves``,
+                                                                                         ``tb_tier_free_push``
+Frame shortage, parked write,  12.3          ``tier_force_lap``, ``tier_lap_count``,     ``tb_tier_quota_park``,
+forced lap, SLVERR                           ``hif_hold``                                ``tb_tier_quota_lap``,
+                                                                                         ``tb_tier_random``
+Promotion and demotion         12.4          ``move_demote_mixed``, ``move_promote``,    ``tb_tier_promote_demote``,
+                                             ``move_skip``, ``move_random``,             ``tb_tier_promote_pending``,
+                                             ``tier_age_demote``, ``tier_promo_dup``     ``tb_tier_incompressible``
+Dirty recopy, failed commits,  12.4          ``move_dirty_recopy``, ``move_hold``,       ``tb_tier_move_writes``,
+hold                                         ``move_recopy_noslot``,                     ``tb_tier_move_hold``,
+                                             ``mdc_tier_engine``                         ``tb_tier_cx_late_write``,
+                                                                                         ``tb_tier_late_write``
+Repack, repack becoming a      12.4          ``move_repack_slots``,                      ``tb_tier_slots_repack``,
+promotion, capacity abort                    ``move_repack_promote``,                    ``tb_tier_repack_at_quota``,
+                                             ``move_rpk_slots``, ``move_rpk_hold``,      ``tb_tier_repack_rr``,
+                                             ``move_alloc_fail``                         ``tb_tier_r34``
+Copy errors and poison         12.4, 12.7    ``move_copy_err``, ``move_write_err``,      ``tb_tier_copy_slverr``,
+                                             ``mdc_tier_commit_poison``                  ``tb_tier_dest_slverr``
+Lock refusal, fence            12.4          ``move_lock_refused``, ``move_fence``       ``tb_tier_cx_stalled_slot``
+Regulation, buckets, hard      12.5          ``qos_bucket``, ``qos_hard_cap``,           ``tb_qos_change``, ``tb_qos_bg``,
+and work-conserving modes                    ``qos_borrow``, ``qos_change``,             ``tb_qos_isolation``
+                                             ``qos_bg``, ``qos_random``,
+                                             ``move_bucket``
+Free-list stacks, spill,       12.6          ``alloc_spill_fill``, ``alloc_sync``,       ``tb_tier_free_push``
+fill, sync
+Sweep rings and laps           12.6          ``tier_ring_basic``, ``tier_ring_onchip``,  ``tb_tier_r33``,
+                                             ``tier_ring_full``, ``tier_ring_wrap``,     ``tb_tier_r33_sweep``
+                                             ``tier_sweep_watermark``, ``tier_stale``,
+                                             ``tier_zero_free``, ``tier_random``,
+                                             ``tier_engine_*``
+Stack and ring errors          12.7          ``alloc_spill_err``, ``alloc_fill_err``,    ``tb_tier_stack_err``,
+                                             ``tier_ring_err``                           ``tb_tier_fill_err``
+Descriptor write-back error    9, 12.4       ``mdc_wb_err``                              ``tb_tier_wb_err``
+under a move
+=============================  ============  ==========================================  ==========================================
+
+3.4 Corner cases of the requirements
+------------------------------------
+
+The following table maps the corner cases that the requirements name to
+their top-level tests and cover points.
+
+=============================================  ===============================  ======================================
+Corner case                                    Top-level tests                  Cover points
+=============================================  ===============================  ======================================
+A line grows past its last inflation slot      ``tb_tier_grow_read``,           ``c_nack_repack``, ``c_read_locked``
+while a read to its page is in flight          ``tb_tier_grow_inflight``
+A page is promoted while its demotion is       ``tb_tier_promote_demote``,      ``c_force_and_promote``,
+still writing back                             ``tb_tier_promote_pending``      ``c_promote_committed``
+A partition's quota runs out mid-repack        ``tb_tier_quota_mid_repack``,    ``c_move_no_space``,
+                                               ``tb_tier_quota_drop_repack``    ``c_capacity_failed``
+Downstream SLVERR during a page copy poisons   ``tb_tier_copy_slverr``,         ``c_copy_error``,
+only that page                                 ``tb_tier_dest_slverr``          ``c_commit_poisoned``
+A quota or region mode changes under traffic   ``tb_tier_mode_change``,         ``c_move_withheld``,
+                                               ``tb_tier_commit_move``,         ``c_commit_waits``
+                                               ``tb_region_switch``
+=============================================  ===============================  ======================================
+
+4 Cover Points
+==============
+
+Cover points are concurrent ``cover property`` statements in the bound
+checkers, each disabled in reset. They observe the design and add no logic to
+it. ``make coverage`` counts each and lists one never hit as a hole. Each
+table names at most two tests that hit the point in the run of section 2.5.
+
+4.1 Page moves
+--------------
+
+The following table lists the cover points of the copy engines
+(``svr_copy_chk``, both engines) and of the lock slots of the descriptor
+cache (``svr_mdc_lock_chk``).
+
+=========================  =============================================  ==========================
+Cover point                Case                                           Hit by
+=========================  =============================================  ==========================
+``c_commit_dirty``         a commit fails on a dirty line                 ``move_dirty_recopy``
+``c_commit_dirty_second``  the second commit of one move fails, so host   ``move_hold``,
+                           writes to the page wait until the move ends    ``tb_tier_move_hold``
+``c_commit_after_recopy``  a commit succeeds after a failed one           ``move_dirty_recopy``
+``c_commit_after_hold``    a commit succeeds after two failed ones        ``move_hold``
+``c_commit_poisoned``      a commit fails on a page poisoned by a host    ``move_lock_refused``
+                           write error
+``c_cmd_hold``             a move that holds host writes from its start   ``move_alloc_fail``,
+                                                                          ``tb_qos_isolation``
+``c_demote_committed``     a demotion commits                             ``move_demote_mixed``
+``c_promote_committed``    a promotion commits                            ``move_promote``
+``c_repack_committed``     a repack commits                               ``move_repack_slots``
+``c_repack_promoted``      a repack becomes a promotion                   ``move_repack_promote``,
+                                                                          ``tb_tier_incompressible``
+``c_move_busy``            a lock is refused                              ``move_lock_refused``
+``c_demote_skipped``       a demotion is skipped, over seven chunks       ``move_skip``
+``c_move_no_space``        a destination allocation fails                 ``move_alloc_fail``
+``c_move_aborted``         a move aborts (recopy without a slot, error)   ``move_recopy_noslot``
+``c_copy_error``           a copy read or destination write fails         ``move_copy_err``,
+                                                                          ``tb_tier_copy_slverr``
+``c_read_locked``          a host read reaches a page under a move        ``tb_tier_grow_inflight``,
+                                                                          ``tb_tier_move_writes``
+``c_write_locked``         a host write is placed in a page under a move  ``tb_tier_move_writes``
+``c_write_held``           a host write waits on a held page              ``tb_tier_move_hold``
+``c_lock_busy``            a lock finds the page locked by the other      ``tb_tier_random``
+                           engine
+``c_lock_poisoned``        a lock finds the page poisoned                 ``tb_tier_copy_slverr``
+``c_age_stale``            a sweep look-up finds a stale entry            ``mdc_tier_age``
+``c_age_freed``            a sweep look-up frees an all-zero page         ``mdc_tier_age``,
+                                                                          ``tb_tier_frame_reuse``
+``c_age_demote``           a sweep look-up picks a page to demote         ``tb_tier_promote_demote``
+``c_age_keep``             a sweep look-up ages a page and keeps it       ``tb_tier_random``
+=========================  =============================================  ==========================
+
+4.2 Descriptor cache, tiering and repack
+----------------------------------------
+
+The following table lists the cover points of the descriptor cache
+(``svr_mdc_chk``), the tiering unit (``svr_tier_chk``) and the repack unit
+(``svr_rpk_chk``).
+
+=======================  ===========================================  =============================
+Cover point              Case                                         Hit by
+=======================  ===========================================  =============================
+``c_nack_mshr``          a host operation is refused for an MSHR      ``mdc_nack``
+``c_nack_frame``         a first write finds no frame and parks       ``tb_tier_quota_park``
+``c_nack_move``          a write waits for the end of a move          ``tb_tier_move_hold``
+``c_nack_repack``        a write waits for a repack                   ``tb_tier_slots_repack``
+``c_nack_ring``          an append finds its sweep ring busy          ``mdc_tier_place``
+``c_space_frame_wait``   a frame-wait write is answered SLVERR (code  ``tb_tier_quota_lap``
+                         13)
+``c_space_stored``       a write to a page with chunks is answered    ``tb_tier_quota_drop_repack``
+                         SLVERR (code 13)
+``c_force_sweep``        a partition's sweep is forced                ``tb_tier_quota_park``
+``c_lap_failed``         a lap frees no frame (both checkers)         ``tb_tier_quota_lap``
+``c_lap_frees_frame``    a frame is freed while the sweep is forced   ``tier_force_lap``
+``c_force_released``     a forced sweep ends without a lap failure    ``tier_force_lap``
+``c_capacity_failed``    a repack aborts for capacity                 ``tb_tier_quota_drop_repack``
+``c_promote_request``    a page reaches the promotion threshold       ``mdc_tier_hot``
+``c_repack_request``     a repack is requested                        ``tb_tier_slots_repack``
+``c_clear_failed``       a page clear gives up                        ``mdc_clear_pinned``
+``c_victim_blocked``     no way of a set can be replaced              ``mdc_clear_traffic``,
+                                                                      ``tb_evict``
+``c_mshr_all_busy``      every MSHR is in use                         ``mdc_random``
+``c_forced_look_up``     a sweep look-up is forced                    ``tier_force_lap``
+``c_force_and_promote``  a forced sweep meets a promotion request     hole
+``c_demote_start``       the sweep starts a demotion                  ``tier_age_demote``
+``c_promote_start``      the tiering unit starts a promotion          ``tier_promo_dup``
+``c_move_withheld``      a move is withheld for a region commit       ``tier_engine_random``,
+                                                                      ``tb_tier_commit_move``
+``c_ring_write``         a ring spill to DRAM                         ``tier_ring_basic``
+``c_ring_read``          a ring fill from DRAM                        ``tier_ring_basic``
+``c_request_dropped``    a repack request for another page meets the  ``move_rpk_slots``
+                         pending one and is dropped
+``c_request_joined``     a repack request joins the pending page      ``move_rpk_slots``
+``c_waits_for_tokens``   a pending repack waits for tokens            ``move_bucket``
+``c_two_pending``        two partitions have repacks pending          ``tb_tier_repack_rr``
+``c_held_by_commit``     a pending repack waits on a region commit    ``move_rpk_hold``
+=======================  ===========================================  =============================
+
+4.3 Allocator
+-------------
+
+The following table lists the cover points of the allocator
+(``svr_alloc_chk``, ``svr_alloc_pool_chk``, ``svr_alloc_stack_chk``).
+
+===============================  =============================================  =====================
+Cover point                      Case                                           Hit by
+===============================  =============================================  =====================
+``c_stack_spill``                a stack spills a line of entries to DRAM       ``alloc_spill_fill``
+``c_stack_fill``                 a stack fills its top from DRAM                ``alloc_spill_fill``
+``c_stack_spill_and_fill``       one stack spills while another fills           ``alloc_random``
+``c_stack_stopped``              a stack stops on a downstream error            ``alloc_spill_err``
+``c_stack_error``                a stack error is reported (code 10)            ``alloc_fill_err``
+``c_frame_wake``                 a new frame wakes parked first writes          ``alloc_random``
+``c_frame_wake_two_partitions``  frames wake parked writes of two partitions    ``alloc_random``
+                                 in one cycle
+``c_list_stopped``               a pool holds a stopped list                    ``alloc_spill_err``
+``c_refused``                    an engine allocation is refused                ``alloc_headroom``
+``c_at_reservation``             a partition takes an entry at its reservation  ``alloc_random``,
+                                                                                ``tb_tier_free_push``
+``c_config_hold``                a quota or reservation write stalls the pool   ``alloc_raise``
+``c_alloc_both_engines``         both engines request in one cycle              ``alloc_random``
+``c_free_all_sources``           every free source offers in one cycle          ``alloc_random``
+===============================  =============================================  =====================
+
+4.4 Host port, data path, scheduler, regulator and registers
+------------------------------------------------------------
+
+The following table lists the other cover points.
+
+=====================================  ==============================================  =========================
+Cover point                            Case                                            Hit by
+=====================================  ==============================================  =========================
+``c_read_slverr``                      an R beat answers SLVERR                        ``hif_errors``,
+                                                                                       ``tb_slverr``
+``c_read_decerr``                      an R beat answers DECERR                        ``hif_bursts``,
+                                                                                       ``tb_bursts``
+``c_write_slverr``                     a B answers SLVERR                              ``hif_errors``,
+                                                                                       ``tb_slverr``
+``c_write_decerr``                     a B answers DECERR                              ``hif_errors``
+``c_merge_read``                       a partial write sends its merge read            ``hif_basic``,
+                                                                                       ``tb_partial``
+``c_read_trackers_full``               every read tracker is held                      ``hif_backpressure``,
+                                                                                       ``tb_qos_change``
+``c_write_trackers_full``              every write tracker is held                     ``hif_backpressure``,
+                                                                                       ``tb_bursts``
+``c_read_behind_write``                a read waits behind a write to its line         ``hif_hazard``
+``c_fence``                            a copy engine asks for a read fence             ``hif_fence``,
+                                                                                       ``tb_qos_bg``
+``c_fence_waits``                      a read fence waits for reads in flight          ``hif_fence``
+``c_zero_line``                        a written line compresses to class 0            ``lcmp_directed``
+``c_raw_line``                         a written line is incompressible (class 8)      ``lcmp_directed``
+``c_held_by_cache``                    the compressor is held by the descriptor cache  ``lcmp_backpressure``
+``c_packed_read``                      a packed line is read                           ``ldec_packed``
+``c_slot_write``                       a line is written to an inflation slot          ``ldec_copy``,
+                                                                                       ``tb_qos_isolation``
+``c_slot_read``                        a line is read from an inflation slot           ``ldec_flat``,
+                                                                                       ``tb_tier_commit_move``
+``c_frame_write``                      a line is written to an uncompressed frame      ``ldec_flat``
+``c_copy_read``                        a copy read returns to an engine                ``ldec_copy``
+``c_decode_error``                     the decompressor logs an error                  ``ldec_errors``
+``c_read_two_beats``                   a packed line is read as two beats of one       ``ldec_packed``
+                                       chunk
+``c_read_across_chunks``               a packed line is read across a chunk boundary   ``ldec_packed``,
+                                                                                       ``tb_tier_inplace_cross``
+``c_write_two_beats``                  a packed line is written as two beats of one    ``ldec_packed``
+                                       chunk
+``c_write_across_chunks``              a packed line is written across a chunk         ``ldec_packed``,
+                                       boundary                                        ``tb_tier_inplace_cross``
+``c_read_queue_full``                  every read-queue entry is held                  ``msch_backpressure``
+``c_write_queue_full``                 every write-queue entry is held                 ``msch_backpressure``
+``c_forward``                          a read is answered from a queued write          ``msch_fwd``
+``c_narrow_write``                     a 32-byte write on the memory port              ``msch_random``
+``c_narrow_read``                      a 32-byte read on the memory port               ``msch_random``
+``c_memory_stalls_aw``                 the memory port holds AWREADY low               ``msch_backpressure``
+``c_excess_grant``                     a grant at excess priority                      ``qos_borrow``
+``c_held_without_tokens``              a hard partition is held without tokens         ``qos_hard_cap``
+``c_host_bucket_below_zero``           a grant leaves the host bucket below zero       ``qos_borrow``,
+                                                                                       ``tb_qos_change``
+``c_move_waits_for_tokens``            an engine start waits for background tokens     ``qos_bg``
+``c_two_moves_start``                  both engines start on one cycle                 ``qos_random``
+``c_commit_waits``                     a region commit waits on busy units             ``csr``,
+                                                                                       ``tb_tier_commit_move``
+``c_flush_walk``                       a flush walk starts                             ``csr``
+``c_page_clear``                       a page clear is handed to the descriptor cache  ``csr``
+``c_free_push``                        a free-range push is handed to the allocator    ``csr``
+``c_pool_sync``                        a pool sync completes                           ``csr``
+``c_apb_slverr``                       an APB access answers PSLVERR                   ``csr``
+=====================================  ==============================================  =========================

@@ -42,7 +42,7 @@ The following table lists what this release does.
 | `rtl/` | RTL, one folder a unit, `.f` file lists (`rtl/svr_imc.f` is the design, `rtl/svr_chk.f` the bound checkers) |
 | `include/` | register header for software (`svr_regs.h`) and its SystemVerilog twin (`svr_regs.svh`) |
 | `dv/` | C reference model (`dv/model`), top-level testbench (`dv/tb`, `dv/common`), unit testbenches, mutant table (`dv/mutants`), known failures |
-| `doc/` | `interface.rst` (ports, registers, ordering, formats, errors), `microarchitecture.rst` with the unit documents `alloc.rst`, `move.rst`, `tier.rst`, `qos.rst`, `mdc_tiered.rst`, `design_review.rst`, `protocol_models.rst`, `formal.rst`, `physical.rst` |
+| `doc/` | `interface.rst` (ports, registers, ordering, formats, errors), `microarchitecture.rst` with the unit documents `alloc.rst`, `move.rst`, `tier.rst`, `qos.rst`, `mdc_tiered.rst`, `design_review.rst`, `protocol_models.rst`, `formal.rst`, `physical.rst`, and `verification.rst` (test plan, coverage stage, cover points) |
 | `model/` | Murphi models of page moves and of the descriptor pipeline |
 | `formal/` | SymbiYosys proofs: host-port hazard ordering, allocator ownership and conservation, regulator minimum grant |
 | `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
@@ -67,9 +67,11 @@ fault leaves unchanged. Unit testbenches are compiled at `-O0`. The top-level
 testbench stays at `-O1`, and so do the hazard-order check and the scheduler
 and regulator testbenches, where `-O0` costs about as much run time as it
 saves in compile time, or more. Targets outside CI: `make model` (rumur,
-installed from Debian by the target), `make formal`, `make synth` (the flow's
-synthesis of the whole design and setup timing at the slow corner) and
-`make pnr` (place and route unit by unit).
+installed from Debian by the target), `make formal`, `make coverage` (line,
+branch and cover-point coverage of every test, with `make coverage-unit` for
+the unit testbenches alone), `make synth` (the flow's synthesis of the whole
+design and setup timing at the slow corner) and `make pnr` (place and route
+unit by unit).
 
 ## Results
 
@@ -96,6 +98,7 @@ that measured it.
 | Allocator ownership and conservation | bounded proof passes at depth 15 (one frame pool, 2 partitions, 2-entry lines); planted fault fails | \- | `make formal-alloc` |
 | Regulator minimum grant | proved unbounded (abc pdr) at 3 partitions: a work-conserving partition with tokens and a ready request waits at most 2 dispatch slots; planted faults fail | \- | `make formal-qos` |
 | Mutants | 38 rows run: 36 killed, 2 waived as equivalent (M17, M41), none survived | survivors tested or waived, at most 2 waived | `make mutants` |
+| Coverage of every test, procedural code | 99.4% of lines, 98.8% of branches, every unit above 90%; 106 of 108 cover points hit, and `c_held_by_commit` after its property was corrected in a later run, leaving one hole | 90% of lines and branches, every cover point | `make coverage` |
 
 `make synth` synthesizes the whole design with the flow's Yosys and times
 the netlist at the slow corner before placement, with ideal clocks and
@@ -203,7 +206,16 @@ reason where it is known.
   assumptions about `svr_hif` that are not themselves proved. The allocator
   proof is bounded at depth 15, too shallow to reach a stack fill or spill,
   which only simulation checks. `abc pdr` did not converge on it.
-- The coverage stage (90% of lines and branches) is not run.
+- The coverage stage and the formal proofs are not part of `make ci`,
+  although the requirements add both to CI once every unit runs at the top
+  level. `make coverage` took about 45 minutes at `JOBS=2` on a loaded
+  machine (18 minutes of it the top-level testbench build), and its figures
+  in the results table were measured before this release's last allocator,
+  decompressor and testbench changes. Verilator puts no coverage point on a
+  continuous assignment, so its line and branch figures cover procedural
+  code only, and toggle coverage is not collected. One cover point is a
+  hole: no test makes a promotion request meet a forced sweep
+  (`c_force_and_promote`).
 - `make pnr` was not run in this release. The previous release's results
   stand in the table above and its failures stand: `svr_lcmp` misses hold at
   the fast corner by 2.9 ps, `svr_ldec` stopped in clock tree synthesis (its
