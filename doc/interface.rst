@@ -486,7 +486,8 @@ chunks. When ``BANK_LSB`` is below 9 every chunk counts as half 0.
 Hotness: one host access in 2^``TIER_SAMPLE`` to a tiered page increments
 its saturating 4-bit hotness. A compressed page whose hotness reaches
 ``TIER_PROMOTE`` (0 disables promotion) is promoted to the uncompressed
-tier.
+tier, except that no promotion is requested while first writes of its
+owner are parked for a frame (section 12.3).
 
 A page clear (``CMD_CLEAR_GO``) of a compressed page frees its chunks and
 writes the descriptor as zero. A page clear of an uncompressed page zeroes
@@ -543,10 +544,11 @@ list.
 
 When a first write finds no frame within its partition's quota, it is
 parked, and the sweep of that partition is forced on and demotes its
-compressible pages regardless of hotness. The parked first writes of a
-partition are served in the order in which they parked, so a frame freed to
-the partition goes to the oldest of them, and a later first write of that
-partition parks behind them. The oldest is retried when a frame is freed to
+compressible pages regardless of hotness. No promotion of a page of the
+partition is requested while any of its first writes is parked. The parked
+first writes of a partition are served in the order in which they parked,
+so a frame freed to the partition goes to the oldest of them, and a later
+first write of that partition parks behind them. The oldest is retried when a frame is freed to
 the partition, and every parked write is retried at least every 1,024
 cycles. A parked write is answered SLVERR (code 13, the line unchanged)
 only when a sweep lap of the partition that began after it parked freed no

@@ -112,7 +112,10 @@ that reaches the descriptor, and the operation is counted when its low
 hotness in the same update. A counted access of a compressed, unlocked page
 whose new hotness is at least ``promote`` (``promote`` ≠ 0) raises a
 promotion request, so a page whose promotion failed asks again on a later
-counted access. Pages with no storage are not counted and stay all zero.
+counted access. The request is dropped while the owner has first writes
+parked for a frame (``hif_mdc_frame_wait_i``), so that the frames the
+forced sweep frees reach those writes instead of promotions. Pages with no
+storage are not counted and stay all zero.
 
 6.3 Packed end
 --------------

@@ -171,7 +171,7 @@
         e.repack = 1;
         counted  = 0;
       end
-      e.promote = counted && sample && pool_cfg.promote != 0 && !locked &&
+      e.promote = counted && sample && pool_cfg.promote != 0 && !locked && !frame_wait[d.part] &&
                   (d.hotness == 15 ? 15 : d.hotness + 1) >= pool_cfg.promote;
     end
     if (counted && sample && e.d.hotness != 15) e.d.hotness = e.d.hotness + 1;
@@ -944,6 +944,11 @@
     t_preset(pa, t_comp(8, 2, 80));
     for (int i = 0; i < 5; i++) t_host(LopRead, pa, i, 0, 8, "hot read");
     if (promote_q.size() != 3 || promote_q[0].part != 8) fail("promotion requests");
+    // no promotion while first writes of the owner are parked for a frame
+    frame_wait[8] = 1'b1;
+    t_host(LopRead, pa, 5, 0, 8, "hot read while the owner waits for a frame");
+    frame_wait[8] = 1'b0;
+    if (promote_q.size() != 3) fail("promotion request while the owner waits for a frame");
     // one access in 2^3 counts
     pool_cfg.sample = 4'd3;
     hot0 = tm[pa].hotness;

@@ -734,6 +734,7 @@ module svr_mdc
   // a frame. The NACK register covers the cycle before svr_hif enters a
   // write that was just refused.
   logic frame_claim;
+  logic promote_valid;
 
   assign frame_claim = !hif_mdc_frame_head_i[m_req_q.cop.lop.trk[WrTrkW-1:0]] &&
                        (hif_mdc_frame_wait_i[m_req_q.cop.lop.part] ||
@@ -786,12 +787,18 @@ module svr_mdc
       .mdc_alloc_frame_part_o  (mdc_alloc_frame_part_o),
       .mdc_tier_append_valid_o (mdc_tier_append_valid_o),
       .mdc_tier_append_o       (mdc_tier_append_o),
-      .mdc_tier_promote_valid_o(mdc_tier_promote_valid_o),
+      .mdc_tier_promote_valid_o(promote_valid),
       .mdc_tier_promote_o      (mdc_tier_promote_o),
       .mdc_tier_force_o        (mdc_tier_force_o),
       .mdc_rpk_req_valid_o     (mdc_rpk_req_valid_o),
       .mdc_rpk_req_o           (mdc_rpk_req_o)
   );
+
+  // A promotion is dropped while first writes of the owner are parked for a
+  // frame. The frames that the forced sweep frees must reach those writes,
+  // and the copy engine must not spend its turns undoing the demotions.
+  assign mdc_tier_promote_valid_o = promote_valid &&
+                                    !hif_mdc_frame_wait_i[mdc_tier_promote_o.part];
 
   // ==========================================================================
   // Frees to svr_alloc

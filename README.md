@@ -157,17 +157,21 @@ reason where it is known.
 
 - Top-level tests that fail, listed in `dv/known_failures.txt` and run in
   every `make test`:
-  - `tb_tier_random`: first writes parked for a frame retry in no order of
-    age, so each freed frame goes to whichever retry reaches the descriptor
-    cache first. The oldest write of a partition can lose every time and
-    stay open past the completion bound (20,000 cycles), while every lap
-    frees a frame, so it never gets SLVERR either. A fix hands a freed
-    frame to the oldest parked write, which needs the parking order of
-    `svr_hif`.
-  - `tb_tier_slots_repack` and `tb_tier_rsv_quota_change`: a write stays
-    open past the completion bound while pages are repacked or quotas
-    change (cause not isolated; the write-credit fault these tests found
-    before is fixed).
+  - `tb_tier_random`: in a lasting frame shortage, a partition's backlog of
+    parked first writes is served past the completion bound (20,000
+    cycles). The failing write parked behind 21 older writes of its
+    partition on 8 pages, and the partition's frames come only from its
+    forced sweep's demotions, which one copy engine serves for every
+    partition. Frames were spread evenly over the partitions in the trace,
+    and promotions no longer take frames while writes of their owner are
+    parked, which moved the first overdue write from cycle 29,696 to
+    62,464. The cause is not fully isolated.
+  - `tb_gap_tier_mix`: writes to pages with earlier host writes stay open
+    about 26,800 cycles, past the completion bound, while frames are
+    pushed, pages cleared and quotas changed; with `+no_bound` every write
+    completes OKAY and the scoreboard and the final walk pass. Most of the
+    overdue writes of `tb_tier_random` are of this class too. The cause is
+    not isolated.
   - `tb_qos_isolation`: the 99th-percentile read latency of 14 of the 15
     partitions rises by 25.4% to 70.3% while partition 0 streams, against
     25%, after two attempts. The scheduler adds no queueing there. The
