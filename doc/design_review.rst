@@ -184,7 +184,8 @@ top-level test named here fails, the README's known issues say so.
      - High
      - A move headroom inside each quota that only repacks use; a write
        parked on a capacity abort follows the frame-wait rule.
-     - ``alloc_headroom``, ``mdc_tier_place`` (capacity refusal); top
+     - ``alloc_headroom``, ``mdc_tier_place`` (capacity refusal),
+       ``mdc_tier_capfail_page`` (refusal of the aborted page alone); top
        level ``tb_tier_repack_at_quota``, ``tb_tier_r34``,
        ``tb_tier_quota_mid_repack``
    * - R3-5

@@ -595,9 +595,11 @@ the page in its old layout and logs code 12. A host write to a page under a
 move that is answered SLVERR downstream poisons the page too, and the
 commit then fails. A host write that waits for a repack and still cannot be
 placed after the page's repack aborted for capacity is answered SLVERR
-(code 13) and the line keeps its old value. When the repack became a
-promotion that found no frame, the write waits under the rule of section
-12.3 instead.
+(code 13) and the line keeps its old value. Each owner partition keeps only
+its last page whose repack aborted for capacity, and that page is refused
+until a move of the partition commits, after which its next write asks for
+a repack again. When the repack became a promotion that found no frame, the
+write waits under the rule of section 12.3 instead.
 
 One repack request is kept per partition, partitions are served round
 robin, and a request for a partition whose request is pending is dropped.

@@ -49,6 +49,7 @@ Port                            Dir   Type                            Meaning
 ``mdc_rpk_req_valid_o``         out   ``logic``                       valid only, repack request
 ``mdc_rpk_req_o``               out   ``svr_rpkreq_t``                page, owner and the write's line
 ``rpk_mdc_capfail_i``           in    ``logic [NumPart-1:0]``         last repack of *p* aborted for capacity
+``rpk_mdc_capfail_pg_i``        in    ``svr_pgref_t [NumPart-1:0]``   page of that repack
 ``csr_mdc_clear_mode_i``        in    ``svr_mode_e``                  mode of the region of a page clear, with
                                                                       ``csr_mdc_clear_valid_i``
 ``mdc_csr_clear_fail_o``        out   ``logic``                       pulse with ``mdc_csr_clear_done_o``: the
@@ -91,7 +92,8 @@ compressed               read, merge, copy   own slot: ``PlaceSlot`` at class 8.
 compressed               write, *c* ≤ *L*    ``PlacePacked`` at *L* (``PlaceNone`` at *L* = 0), own slot freed
 compressed               write, *c* > *L*    own slot, else the lowest free usable slot: ``PlaceSlot`` at
                                              class 8. Else: page locked, NACK ``NackMove``; owner's
-                                             ``rpk_mdc_capfail_i``, or owner's frame wait and
+                                             ``rpk_mdc_capfail_i`` with this page in
+                                             ``rpk_mdc_capfail_pg_i``, or owner's frame wait and
                                              ``tier_mdc_lapfail_i``, SLVERR ``ErrSpace``; otherwise NACK
                                              ``NackRepack`` and a repack request (page, owner, line), and
                                              ``mdc_tier_force_o`` of the owner while its frame wait is set

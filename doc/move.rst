@@ -299,12 +299,19 @@ partition, and the next command for that page locks with the hold bit.
 
 ``rpk_mdc_capfail_o[p]`` is set when a repack of p into a compressed layout
 ends with MvNoSpace, or with MvAborted when no copy error was reported and
-no commit was refused for poison, that is, a recopied line found no slot. A
-repack that became a promotion and found no frame does not set it, because
-such writes wait for a frame under the sweep's rule. The bit is cleared by
-any successful commit of p seen on ``mdc_eng_rsp_*``: for engine 1 from the
-running command, for engine 0 from the partition of the descriptor in the
-response.
+no commit was refused for poison, that is, a recopied line found no slot.
+``rpk_mdc_capfail_pg_o[p]`` is loaded with the page of that repack at the
+same time, so the descriptor cache refuses writes to that page alone. One
+page is kept per partition, and a later capacity abort of another page of p
+replaces it. A repack that became a promotion and found no frame does not
+set the bit, because such writes wait for a frame under the sweep's rule.
+The bit is cleared by any successful commit of p seen on ``mdc_eng_rsp_*``:
+for engine 1 from the running command, for engine 0 from the partition of
+the descriptor in the response. A commit of any page of p is taken because
+it changes the chunks in use by p, so the refused page is given a new repack
+on its next write. A page clear leaves the bit as it is, because a cleared
+page holds no chunks and its next write takes a frame without reaching the
+repack decision.
 
 2.3 Ports
 ---------
@@ -323,6 +330,7 @@ Port                      Dir   Type                                 Meaning
 ``mdc_rpk_req_valid_i``   in    ``logic``                            valid only
 ``mdc_rpk_req_i``         in    ``svr_rpkreq_t``                     page, owner and line
 ``rpk_mdc_capfail_o``     out   ``logic [NumPart-1:0]``              level
+``rpk_mdc_capfail_pg_o``  out   ``svr_pgref_t [NumPart-1:0]``        page of the last capacity abort of *p*
 ``qos_rpk_bg_ok_i``       in    ``logic [NumPart-1:0]``              also gates the round robin
 ========================  ====  ===================================  =======================================
 
@@ -366,7 +374,8 @@ Test                     Checks
 ``move_bucket``          no lock and no start without tokens, repack round
                          robin skips a partition without tokens
 ``move_rpk_slots``       duplicate and taken-slot drops, round-robin order,
-                         capacity flag set and cleared, hold on retry
+                         capacity flag set with its page, replaced by a
+                         later page, cleared by a commit, hold on retry
 ``move_rpk_hold``        page of a held region kept pending and issued after
                          the hold, a repack running at the hold committed
 ``move_rpk_wait``        lines of requests for the pending page collected and

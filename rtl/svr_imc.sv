@@ -196,6 +196,7 @@ module svr_imc
   logic                   mdc_rpk_req_valid;
   svr_rpkreq_t            mdc_rpk_req;
   logic [NumPart-1:0]     rpk_mdc_capfail;
+  svr_pgref_t [NumPart-1:0] rpk_mdc_capfail_pg;
 
   // allocator
   logic [NumPart-1:0]                  alloc_mdc_frame_valid;
@@ -433,6 +434,7 @@ module svr_imc
     .mdc_rpk_req_valid_o      (mdc_rpk_req_valid),
     .mdc_rpk_req_o            (mdc_rpk_req),
     .rpk_mdc_capfail_i        (rpk_mdc_capfail),
+    .rpk_mdc_capfail_pg_i     (rpk_mdc_capfail_pg),
     .csr_mdc_part_i           (csr_part),
     .csr_mdc_pool_i           (csr_pool),
     .csr_mdc_walk_req_i       (csr_mdc_walk_req),
@@ -596,6 +598,7 @@ module svr_imc
     .mdc_rpk_req_valid_i    (mdc_rpk_req_valid),
     .mdc_rpk_req_i          (mdc_rpk_req),
     .rpk_mdc_capfail_o      (rpk_mdc_capfail),
+    .rpk_mdc_capfail_pg_o   (rpk_mdc_capfail_pg),
     .rpk_mdc_valid_o        (eng_mdc_valid[EngRpk]),
     .rpk_mdc_ready_i        (eng_mdc_ready[EngRpk]),
     .rpk_mdc_op_o           (eng_mdc_op[EngRpk]),

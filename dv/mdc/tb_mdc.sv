@@ -76,6 +76,7 @@ module tb_mdc;
   logic                                      rpk_valid;
   svr_rpkreq_t                               rpk_req;
   logic          [NumPart-1:0]               capfail;
+  svr_pgref_t    [NumPart-1:0]               capfail_pg;
   logic          [NumWrTrk-1:0]              frame_head;
   logic          [NumPart-1:0]               frame_wait;
 
@@ -138,7 +139,8 @@ module tb_mdc;
     .tier_mdc_lapfail_i    (lapfail),
     .mdc_rpk_req_valid_o   (rpk_valid),
     .mdc_rpk_req_o         (rpk_req),
-    .rpk_mdc_capfail_i     (capfail)
+    .rpk_mdc_capfail_i     (capfail),
+    .rpk_mdc_capfail_pg_i  (capfail_pg)
   );
 
   // ==========================================================================
@@ -793,6 +795,7 @@ module tb_mdc;
     append_ok    = '1;
     lapfail      = '0;
     capfail      = '0;
+    capfail_pg   = '0;
     frame_head   = '0;
     frame_wait   = '0;
     for (int p = 0; p < NumPart; p++) begin

@@ -973,6 +973,7 @@
   `SVR_MDC_TEST("mdc_stall_same_page",    test_stall_same_page())
   `SVR_MDC_TEST("mdc_tier_place",         test_tier_place())
   `SVR_MDC_TEST("mdc_tier_frame_claim",   test_tier_frame_claim())
+  `SVR_MDC_TEST("mdc_tier_capfail_page",  test_tier_capfail_page())
   `SVR_MDC_TEST("mdc_tier_engine",        test_tier_engine())
   `SVR_MDC_TEST("mdc_tier_commit_poison", test_tier_commit_poison())
   `SVR_MDC_TEST("mdc_tier_clear_locked",  test_tier_clear_locked())

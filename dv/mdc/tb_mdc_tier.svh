@@ -161,7 +161,8 @@
         e.nack  = 1;
         e.cause = NackMove;
         counted = 0;
-      end else if (capfail[int'(d.part)]) begin
+      end else if (capfail[int'(d.part)] && capfail_pg[int'(d.part)].region == c.lop.region &&
+                   capfail_pg[int'(d.part)].page == c.lop.page) begin
         e.resp  = RespSlverr;
         e.err   = ErrSpace;
         counted = 0;
@@ -184,6 +185,14 @@
   // ==========================================================================
   function automatic logic [MemLineW-1:0] t_line(input int unsigned n);
     return MemLineW'(32'h0100_0000 + n * 40);
+  endfunction
+
+  function automatic svr_pgref_t t_pg(input logic [MemLineW-1:0] line, input int unsigned part);
+    svr_pgref_t pg;
+    pg.part   = PartW'(part);
+    pg.region = 4'd3;
+    pg.page   = PageIdxW'(line - t_line(0));
+    return pg;
   endfunction
 
   // place a descriptor in DRAM and in the model
@@ -485,9 +494,10 @@
     if (!tm[pc].slot[1].valid) fail("slot 1 not taken");
     // slot 2 lies below the packed end
     t_host(LopWrite, pc, 4, 8, 5, "compressed write with no usable slot");
-    capfail[5] = 1'b1;
+    capfail[5]    = 1'b1;
+    capfail_pg[5] = t_pg(pc, 5);
     t_host(LopWrite, pc, 4, 8, 5, "compressed write after a capacity abort");
-    capfail[5] = 1'b0;
+    capfail[5]    = 1'b0;
     t_host(LopWrite, pc, 1, 1, 5, "compressed write that fits again frees the slot");
     if (tm[pc].slot[0].valid) fail("slot 0 not freed");
     t_host(LopWrite, pc, 4, 8, 5, "compressed write into the freed slot");
@@ -516,6 +526,59 @@
     flush();
     foreach (tm[line]) if (mem_get(line) != tm[line]) fail($sformatf("DRAM descriptor %h", line));
     $display("tier_place: %0d outputs, %0d NACKs", outputs, nacks);
+  endtask
+
+  // ==========================================================================
+  // Capacity refusal limited to the aborted page
+  // ==========================================================================
+  task automatic test_tier_capfail_page();
+    logic [MemLineW-1:0] pa;
+    logic [MemLineW-1:0] pb;
+    svr_cop_t            c;
+    t_setup();
+    pa = t_line(6);
+    pb = t_line(7);
+
+    // two full pages of owner 5: slots 0 and 1 taken, slot 2 below the
+    // packed end, so a third grown line needs a repack
+    t_preset(pa, t_comp(5, 3, 176));
+    t_preset(pb, t_comp(5, 3, 176));
+    t_host(LopWrite, pa, 1, 8, 5, "page A, first slot");
+    t_host(LopWrite, pa, 2, 8, 5, "page A, second slot");
+    t_host(LopWrite, pb, 1, 8, 5, "page B, first slot");
+    t_host(LopWrite, pb, 2, 8, 5, "page B, second slot");
+    t_host(LopWrite, pa, 4, 8, 5, "page A, write needing a repack");
+    if (rpk_q.size() != 1) fail("no repack asked for page A");
+
+    // A's repack aborted for capacity: only A is refused
+    capfail[5]    = 1'b1;
+    capfail_pg[5] = t_pg(pa, 5);
+    t_host(LopWrite, pa, 4, 8, 5, "page A after its capacity abort");
+    t_host(LopWrite, pb, 4, 8, 5, "page B after page A's capacity abort");
+    if (rpk_q.size() != 2 || rpk_q[$].pg != t_pg(pb, 5)) fail("page B asked no repack of its own");
+
+    // same page index in another region, and A's index named by another
+    // partition, are not the aborted page
+    c            = t_op(LopWrite, pb, 5, 8, 5);
+    c.lop.region = 4'd4;
+    c.lop.page   = t_pg(pa, 5).page;
+    t_host_op(c, "page A's index in another region");
+    capfail[6]    = 1'b1;
+    capfail_pg[6] = t_pg(pb, 6);
+    t_host(LopWrite, pb, 7, 8, 5, "page B named by another partition");
+    capfail[6] = 1'b0;
+
+    // an abort of B replaces A, and a commit clears the state
+    capfail_pg[5] = t_pg(pb, 5);
+    t_host(LopWrite, pb, 4, 8, 5, "page B after its own capacity abort");
+    t_host(LopWrite, pa, 4, 8, 5, "page A once page B replaced it");
+    if (rpk_q[$].pg != t_pg(pa, 5)) fail("page A asked no repack after the replacement");
+    capfail[5] = 1'b0;
+    t_host(LopWrite, pb, 4, 8, 5, "page B after a commit of the partition");
+    if (rpk_q[$].pg != t_pg(pb, 5)) fail("page B asked no repack after the commit");
+    if (rpk_q.size() != 6) fail($sformatf("%0d repack requests, expected 6", rpk_q.size()));
+    flush();
+    $display("tier_capfail_page: %0d outputs, %0d NACKs", outputs, nacks);
   endtask
 
   // ==========================================================================

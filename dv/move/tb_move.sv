@@ -132,6 +132,7 @@ module tb_move;
   logic             rpk_req_valid;
   svr_rpkreq_t      rpk_req;
   logic [NumPart-1:0] capfail;
+  svr_pgref_t [NumPart-1:0] capfail_pg;
   logic [NumRegion-1:0] region_hold = '0;
 
   svr_copy #(
@@ -188,6 +189,7 @@ module tb_move;
       .mdc_rpk_req_valid_i   (rpk_req_valid),
       .mdc_rpk_req_i         (rpk_req),
       .rpk_mdc_capfail_o     (capfail),
+      .rpk_mdc_capfail_pg_o  (capfail_pg),
       .rpk_mdc_valid_o       (e_mdc_valid[1]),
       .rpk_mdc_ready_i       (e_mdc_ready[1]),
       .rpk_mdc_op_o          (e_mdc_op[1]),

@@ -366,16 +366,27 @@ task automatic t_rpk_slots();
     fail("repacks not served round-robin by partition");
   end
 
-  // Capacity failure: set, the retry holds the page, cleared by a commit
+  // Capacity failure: set with its page, replaced by an abort of another
+  // page of the partition, the retry holds the page, cleared by a commit
   cmp_page_random(1404, 6, 3);
+  cmp_page_random(1406, 6, 3);
   chunk_quota[6] = chunks_used[6];
   rpk_request(1404);
   wait_rpk_done(d);
   expect_status(d, MvNoSpace);
   tick(2);
   if (!capfail[6]) fail("capacity failure not flagged");
+  if (capfail_pg[6].part != 6 || capfail_pg[6].region != RegionW'(Region) ||
+      capfail_pg[6].page != 1404) begin
+    fail("capacity failure does not name its page");
+  end
+  rpk_request(1406);
+  wait_rpk_done(d);
+  expect_status(d, MvNoSpace);
+  tick(2);
+  if (!capfail[6] || capfail_pg[6].page != 1406) fail("capacity failure not moved to the later page");
   chunk_quota[6] = 1000;
-  rpk_request(1404);
+  rpk_request(1406);
   wait_rpk_done(d);
   expect_status(d, MvCommitted);
   if (lk_hold_req[1] != 1) fail("retry of an aborted repack did not hold");

@@ -82,7 +82,8 @@ module svr_mdc
     input  logic       [NumPart-1:0] tier_mdc_lapfail_i,
     output logic                     mdc_rpk_req_valid_o,
     output svr_rpkreq_t              mdc_rpk_req_o,
-    input  logic       [NumPart-1:0] rpk_mdc_capfail_i
+    input  logic       [NumPart-1:0] rpk_mdc_capfail_i,
+    input  svr_pgref_t [NumPart-1:0] rpk_mdc_capfail_pg_i
 );
 
   // ==========================================================================
@@ -770,6 +771,7 @@ module svr_mdc
       .tier_mdc_append_ok_i    (tier_mdc_append_ok_i),
       .tier_mdc_lapfail_i      (tier_mdc_lapfail_i),
       .rpk_mdc_capfail_i       (rpk_mdc_capfail_i),
+      .rpk_mdc_capfail_pg_i    (rpk_mdc_capfail_pg_i),
       .frame_claim_i           (frame_claim),
       .promote_i               (csr_mdc_pool_i.promote),
       .m_wr_o                  (m_wr),

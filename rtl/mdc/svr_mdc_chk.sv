@@ -45,9 +45,17 @@ module svr_mdc_chk
     input logic       [   NumPart-1:0]              alloc_mdc_frame_valid_i,
     input logic       [  NumWrTrk-1:0]              hif_mdc_frame_head_i,
     input logic       [   NumPart-1:0]              hif_mdc_frame_wait_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the tracker is checked
+    /* verilator lint_off UNUSEDSIGNAL */  // only the tracker and the page are checked
     input mdc_req_t                                 m_req_q,
+    input svr_desc_t                                m_desc,
+    input mdc_lay_t                                 m_lay,
+    input svr_mop_t                                 m_out_mop,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                     m_eng,
+    input logic                                     mdc_rpk_req_valid_o,
+    input logic       [   NumPart-1:0]              rpk_mdc_capfail_i,
+    input svr_pgref_t [   NumPart-1:0]              rpk_mdc_capfail_pg_i,
+    input logic       [   NumPart-1:0]              tier_mdc_lapfail_i,
     input logic                                     mdc_tier_append_valid_o,
     input svr_pgref_t                               mdc_tier_append_o,
     input logic       [   NumPart-1:0]              tier_mdc_append_ok_i,
@@ -57,9 +65,6 @@ module svr_mdc_chk
     input svr_nack_t                                mdc_hif_nack_o,
     input logic                                     mdc_tier_promote_valid_o,
     input logic       [   NumPart-1:0]              mdc_tier_force_o,
-    input logic       [   NumPart-1:0]              tier_mdc_lapfail_i,
-    input logic                                     mdc_rpk_req_valid_o,
-    input logic       [   NumPart-1:0]              rpk_mdc_capfail_i,
     input logic                                     mdc_csr_clear_fail_o
 );
 
@@ -241,6 +246,31 @@ module svr_mdc_chk
 
   c_mshr_all_busy :
   cover property (@(posedge clk_i) disable iff (!rst_ni) mshr_valid == '1);
+
+  // ==========================================================================
+  // Capacity refusal of a repack page
+  // ==========================================================================
+  logic capfail_hit;
+
+  assign capfail_hit = rpk_mdc_capfail_i[m_desc.part] &&
+      rpk_mdc_capfail_pg_i[m_desc.part].region == m_req_q.cop.lop.region &&
+      rpk_mdc_capfail_pg_i[m_desc.part].page == m_req_q.cop.lop.page;
+
+  // A write to a page with storage is refused for space only after its own
+  // repack aborted for capacity or its owner's lap freed nothing
+  a_capfail_own_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_push && !m_eng && m_req_q.cop.lop.op == LopWrite && !m_desc.tier &&
+      m_lay.chunks != '0 && m_out_mop.err == ErrSpace |->
+      capfail_hit || tier_mdc_lapfail_i[m_desc.part])
+  else $fatal(1, "%m: a_capfail_own_page");
+
+  // No repack is asked again for the page whose repack aborted for capacity
+  a_capfail_no_repack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mdc_rpk_req_valid_o |-> !$past(
+      capfail_hit
+  ))
+  else $fatal(1, "%m: a_capfail_no_repack");
 
 endmodule
 

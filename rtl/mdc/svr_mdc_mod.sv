@@ -44,6 +44,7 @@ module svr_mdc_mod
     input logic [NumPart-1:0]                tier_mdc_append_ok_i,
     input logic [NumPart-1:0]                tier_mdc_lapfail_i,
     input logic [NumPart-1:0]                rpk_mdc_capfail_i,
+    input svr_pgref_t [NumPart-1:0]          rpk_mdc_capfail_pg_i,
     input logic                              frame_claim_i,
     input logic [   HotW-1:0]                promote_i,
 
@@ -111,6 +112,18 @@ module svr_mdc_mod
   logic       [NumPart-1:0] frame_wait_q;
   logic                     rpk_end;
   logic                     rpk_no_frame;
+  logic       [NumPart-1:0] capfail_page;
+
+  // ==========================================================================
+  // Page of the last capacity abort
+  // ==========================================================================
+  // Every partition's page is compared with the operation, whose fields are
+  // registered, so only the select by owner waits for the descriptor read.
+  for (genvar part = 0; part < NumPart; part++) begin : g_capfail
+    assign capfail_page[part] = rpk_mdc_capfail_i[part] &&
+        rpk_mdc_capfail_pg_i[part].region == m_req_i.cop.lop.region &&
+        rpk_mdc_capfail_pg_i[part].page == m_req_i.cop.lop.page;
+  end
 
   // ==========================================================================
   // Placement and new descriptor
@@ -127,7 +140,7 @@ module svr_mdc_mod
       .frame_i      (alloc_mdc_frame_i[m_req_i.cop.lop.part]),
       .append_ok_i  (tier_mdc_append_ok_i[m_req_i.cop.lop.part]),
       .lapfail_i    (tier_mdc_lapfail_i[m_req_i.cop.lop.part]),
-      .capfail_i    (rpk_mdc_capfail_i[m_desc_i.part]),
+      .capfail_i    (capfail_page[m_desc_i.part]),
       .frame_claim_i(frame_claim_i),
       .frame_wait_i (frame_wait_q[m_desc_i.part]),
       .own_lapfail_i(tier_mdc_lapfail_i[m_desc_i.part]),

@@ -17,7 +17,7 @@ module svr_plc
     input logic hold_i,
 
     // frame offer and ring room for the writer's partition, capacity state
-    // of the owner
+    // of the owner and of the page
     input logic                 frame_valid_i,
     input logic [ChunkPtrW-1:0] frame_i,
     input logic                 append_ok_i,

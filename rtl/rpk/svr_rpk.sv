@@ -17,6 +17,7 @@ module svr_rpk
     input  logic                      mdc_rpk_req_valid_i,
     input  svr_rpkreq_t               mdc_rpk_req_i,
     output logic        [NumPart-1:0] rpk_mdc_capfail_o,
+    output svr_pgref_t  [NumPart-1:0] rpk_mdc_capfail_pg_o,
 
     output logic      rpk_mdc_valid_o,
     input  logic      rpk_mdc_ready_i,
@@ -67,6 +68,7 @@ module svr_rpk
   logic        [  NumPart-1:0]                hold_q;
   svr_pgref_t  [  NumPart-1:0]                hold_pg_q;
   logic        [  NumPart-1:0]                capfail_q;
+  svr_pgref_t  [  NumPart-1:0]                capfail_pg_q;
 
   logic                                       active_q;
   svr_pgref_t                                 active_pg_q;
@@ -166,6 +168,7 @@ module svr_rpk
       hold_q       <= '0;
       hold_pg_q    <= '0;
       capfail_q    <= '0;
+      capfail_pg_q <= '0;
       active_q     <= 1'b0;
       active_pg_q  <= '0;
       saw_err_q    <= 1'b0;
@@ -205,13 +208,15 @@ module svr_rpk
           hold_pg_q[done.pg.part] <= done.pg;
         end
         if (capacity) begin
-          capfail_q[done.pg.part] <= 1'b1;
+          capfail_q[done.pg.part]    <= 1'b1;
+          capfail_pg_q[done.pg.part] <= done.pg;
         end
       end
     end
   end
 
-  assign rpk_mdc_capfail_o = capfail_q;
+  assign rpk_mdc_capfail_o    = capfail_q;
+  assign rpk_mdc_capfail_pg_o = capfail_pg_q;
 
   // ==========================================================================
   // Copy engine

@@ -21,7 +21,15 @@ module svr_rpk_chk
     input logic                                       issue,
     input logic        [    PartW-1:0]                grant_idx,
     input logic                                       active_q,
-    input logic                                       done_valid
+    input logic                                       done_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the page is checked
+    input svr_mvdone_t                                done,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                       capacity,
+    input logic                                       commit_ok,
+    input logic        [    PartW-1:0]                commit_part,
+    input logic        [  NumPart-1:0]                capfail_q,
+    input svr_pgref_t  [  NumPart-1:0]                capfail_pg_q
 );
 
   // ==========================================================================
@@ -119,6 +127,52 @@ module svr_rpk_chk
 
   c_held_by_commit :
   cover property (@(posedge clk_i) disable iff (!rst_ni) pend_on_commit != '0);
+
+  // ==========================================================================
+  // Capacity failure page
+  // ==========================================================================
+  // A capacity abort names its own page, replacing the partition's last one
+  a_capfail_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid && capacity |=> capfail_q[$past(
+      done.pg.part
+  )] && capfail_pg_q[$past(
+      done.pg.part
+  )] == $past(
+      done.pg
+  ))
+  else $fatal(1, "%m: a_capfail_set");
+
+  a_capfail_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_ok && !(done_valid && capacity && done.pg.part == commit_part) |=>
+      !capfail_q[$past(
+      commit_part
+  )])
+  else $fatal(1, "%m: a_capfail_clear");
+
+  // The page stays named until a commit or another abort of its partition
+  for (genvar part = 0; part < NumPart; part++) begin : g_capfail
+    a_capfail_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      capfail_q[part] && !(commit_ok && commit_part == PartW'(part)) &&
+        !(done_valid && capacity && done.pg.part == PartW'(part)) |=>
+        capfail_q[part] && $stable(
+        capfail_pg_q[part]
+    ))
+    else $fatal(1, "%m: a_capfail_kept");
+
+    a_capfail_rise :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !capfail_q[part] && !(done_valid && capacity && done.pg.part == PartW'(part)) |=>
+        !capfail_q[part])
+    else $fatal(1, "%m: a_capfail_rise");
+
+    a_capfail_part :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      capfail_q[part] |-> capfail_pg_q[part].part == PartW'(part))
+    else $fatal(1, "%m: a_capfail_part");
+  end
 
 endmodule
 

@@ -130,6 +130,7 @@ with ideal inputs. The following table gives the unit runs made since.
 | `svr_csr`, counter events and clear registered | 72,971 | +296.4 ps (chunk availability into the error count) | `make synth-unit UNIT=csr` |
 | `svr_ldec`, issue stalled by the scheduler's ready | 72,707 | +253.0 ps (scheduler ready through the locate stall chain into the store buffer read forwarding) | `make synth-unit UNIT=ldec` |
 | `svr_ldec`, skid register behind issue, return index registered | 78,058 | +704.1 ps (stage-2 write into the store buffer read forwarding) | `make synth-unit UNIT=ldec` |
+| `svr_mdc`, capacity refusal compared by page | 179,328 | +340.0 ps (engine stage input to the ring append output), +638.1 ps register to register, +693.0 ps from the capacity page input | `make synth-unit UNIT=mdc` |
 
 The scheduler's select now registers the first two eligible entries in
 stage 1, so the launch path holds no search, and the run length is computed
@@ -200,9 +201,6 @@ reason where it is known.
   region's ring entries back onto the ring in order; a ring that holds only
   such entries keeps cycling them, with the ring traffic that causes, until
   the commit ends.
-- A capacity abort of a repack refuses the next write needing a repack on
-  any page of that partition, where the specification limits it to the
-  page whose repack aborted, because the refusal port carries no page.
 - The isolation test's partition 0 issued fewer writes than intended (its
   writes stall for long spells), so its stress is lighter than the
   requirement's case.
