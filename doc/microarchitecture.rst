@@ -242,12 +242,18 @@ every older read of that line still queued. The reads are counted in E2,
 and each read names the first later write that counts it, so a write needs
 only its counter to reach zero. An urgent write makes the older write it
 waits for urgent too. A write with a forwarded read pending is not issued
-until that read has taken its data.
+until that read has taken its data. A write that is not aged is also not
+issued in a cycle in which a read of its line is in E2, because E2 sees a
+launch only through the issued flags of the next cycle. The forwarded-read
+counts and urgent marks decided in E2 reach the write entries one cycle
+later, and a count still on its way holds its write back and prevents a
+merge like a pending forwarded read.
 
 Only host writes merge (lane ``ldec``, tag source ``SrcHostWr``). A host
 write merges into the newest write of its line when that write is a host
 write that is still queued, not urgent, has no forwarded read pending, no
-read of the line is queued after it, and the merged-response FIFO has room.
+read of the line is queued after it, the merged-response FIFO has room,
+and no other lane has a request for the line in the same E2 cycle.
 The newer bytes replace the older ones by strobes, and the entry takes the
 newer tag, context and priority. The older write is answered at the merge:
 its tag and context enter a 4-entry FIFO and leave on ``msch_wr`` with

@@ -65,10 +65,12 @@ module svr_msch_chk
     input logic             [ WrqDepth-1:0]           wr_issued_q,
     input logic             [ WrqDepth-1:0][RdIdxW:0] wr_rd_cnt_q,
     input logic             [ WrqDepth-1:0][RdIdxW:0] wr_fwd_cnt_q,
+    input logic             [ WrqDepth-1:0]           wr_fwd_pend,
     input logic                                       rd_cnt_dec,
     input logic             [   WrIdxW-1:0]           rd_cnt_dec_idx,
     input logic                                       fwd_dec,
     input logic             [   WrIdxW-1:0]           fwd_dec_idx,
+    input svr_msch_rd_cmt_t [NumClient-1:0]           rd_cmt,
     input svr_msch_wr_cmt_t [NumClient-1:0]           wr_cmt,
     input logic                                       mresp_valid,
     input logic                                       mresp_room,
@@ -221,6 +223,12 @@ module svr_msch_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fwd_dec |-> wr_fwd_cnt_q[fwd_dec_idx] != '0);
 
+  // a forward count applied late lands on a queued write that is not launched
+  a_fwd_pend_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (wr_fwd_pend & ~(wr_valid_q & ~wr_issued_q)) == '0
+      && !(wr_launch && wr_fwd_pend[wr_launch_idx]));
+
   // a merge lands only on a queued host entry
   for (genvar c = 0; c < NumClient; c++) begin : g_merge
     a_merge_queued :
@@ -239,6 +247,17 @@ module svr_msch_chk
       a_merge_host_only :
       assert property (@(posedge clk_i) disable iff (!rst_ni) wr_cmt[c].valid |-> !wr_cmt[c].merge);
     end
+  end
+
+  // no forward or merge onto a write launched in its cycle
+  for (genvar c = 0; c < NumClient; c++) begin : g_cmt_launch
+    a_fwd_not_launched :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_cmt[c].valid && rd_cmt[c].fwd |-> !(wr_launch && wr_launch_idx == rd_cmt[c].wr_idx));
+
+    a_merge_not_launched :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_cmt[c].valid && wr_cmt[c].merge |-> !(wr_launch && wr_launch_idx == wr_cmt[c].idx));
   end
 
   a_mresp_room :
@@ -368,10 +387,12 @@ bind svr_msch svr_msch_chk u_svr_msch_chk (
     .wr_issued_q             (u_wrq.issued_q),
     .wr_rd_cnt_q             (u_wrq.rd_cnt_q),
     .wr_fwd_cnt_q            (u_wrq.fwd_cnt_q),
+    .wr_fwd_pend             (u_wrq.fwd_pend),
     .rd_cnt_dec              (rd_cnt_dec),
     .rd_cnt_dec_idx          (rd_cnt_dec_idx),
     .fwd_dec                 (fwd_dec),
     .fwd_dec_idx             (fwd_dec_idx),
+    .rd_cmt                  (rd_cmt),
     .wr_cmt                  (wr_cmt),
     .mresp_valid             (mresp_valid),
     .mresp_room              (mresp_room),

@@ -47,8 +47,6 @@ module svr_msch_enq
     input logic [WrqDepth-1:0]           wr_fwd_zero_i,
     input logic [WrqDepth-1:0]           wr_cov_lo_i,
     input logic [WrqDepth-1:0]           wr_cov_hi_i,
-    input logic                          wr_launch_i,
-    input logic [  WrIdxW-1:0]           wr_launch_idx_i,
     input logic                          wr_free_i,
     input logic [  WrIdxW-1:0]           wr_free_idx_i,
     input logic [ NumBank-1:0]           row_open_i,
@@ -65,6 +63,7 @@ module svr_msch_enq
     output logic             [NumClient-1:0]               merge_rsv_o,
     output logic             [NumClient-1:0]               urgent_set_o,
     output logic             [NumClient-1:0]               fwd_inc_o,
+    output logic             [ WrqDepth-1:0]               fwd_hold_o,
     output logic             [NumClient-1:0][  WrIdxW-1:0] rd_widx_o,
     output logic             [NumClient-1:0]               credit_o,
     output logic             [NumClient-1:0][   PartW-1:0] credit_part_o
@@ -254,16 +253,39 @@ module svr_msch_enq
   // Lanes resolve in client order, so a higher lane sees the commit of a
   // lower lane in the same cycle as older.
   logic [RdqDepth-1:0] rd_done_vec;
-  logic [WrqDepth-1:0] wr_launch_vec;
   logic [WrqDepth-1:0] wr_free_vec;
 
   always_comb begin
-    rd_done_vec                    = '0;
-    wr_launch_vec                  = '0;
-    wr_free_vec                    = '0;
-    rd_done_vec[rd_done_idx_i]     = rd_done_i;
-    wr_launch_vec[wr_launch_idx_i] = wr_launch_i;
-    wr_free_vec[wr_free_idx_i]     = wr_free_i;
+    rd_done_vec                = '0;
+    wr_free_vec                = '0;
+    rd_done_vec[rd_done_idx_i] = rd_done_i;
+    wr_free_vec[wr_free_idx_i] = wr_free_i;
+  end
+
+  // E2 sees a launch only through the issued flags of the next cycle, to keep
+  // the launch choice off the hazard logic. A write that a read in E2 may
+  // forward from is held back for that cycle instead, unless it is aged.
+  // A merge target is already kept off the port by the merge reservation.
+  always_comb begin
+    fwd_hold_o = '0;
+    for (int c = 0; c < NumClient; c++) begin
+      if (e2_valid_q[c] && !e2_req_q[c].write) begin
+        fwd_hold_o |= e2_wr_match_q[c];
+      end
+    end
+  end
+
+  // A host write named by a higher lane of its cycle does not merge, so the
+  // higher lanes take its own entry without waiting for the merge decision.
+  logic [NumClient-1:0] seen_later;
+
+  always_comb begin
+    for (int c = 0; c < NumClient; c++) begin
+      seen_later[c] = 1'b0;
+      for (int o = c + 1; o < NumClient; o++) begin
+        seen_later[c] |= e2_valid_q[o] && e2_same_match_q[o][c];
+      end
+    end
   end
 
   logic [NumClient-1:0]             res_write;
@@ -345,7 +367,7 @@ module svr_msch_enq
         cand_cov_hi = wr_cov_hi_i[cand_idx];
       end
       cand_live     = cand && (cand_same || !wr_free_vec[cand_idx]);
-      cand_issued   = !cand_same && (wr_issued_i[cand_idx] || wr_launch_vec[cand_idx]);
+      cand_issued   = !cand_same && wr_issued_i[cand_idx];
       cand_urgent   = !cand_same && wr_urgent_i[cand_idx];
       cand_old      = !cand_same && wr_old_i[cand_idx];
       cand_fwd_zero = cand_same || wr_fwd_zero_i[cand_idx];
@@ -378,7 +400,8 @@ module svr_msch_enq
 
       merge = c == ClientHost && merge_rsv_o[c] && mresp_room_i && req.write && cand_live
           && cand_host
-          && !cand_issued && !cand_urgent && cand_fwd_zero && claims == '0 && !same_write;
+          && !cand_issued && !cand_urgent && cand_fwd_zero && claims == '0 && !same_write
+          && !seen_later[c];
 
       // read commit
       rd_cmt_o[c] = '0;
@@ -421,10 +444,10 @@ module svr_msch_enq
       credit_part_o[c] = req.part;
 
       res_write[c] = wr_cmt_o[c].valid;
-      res_wr_idx[c] = wr_cmt_o[c].idx;
-      res_host[c] = merge ? cand_host : wr_cmt_o[c].host;
-      res_cov_lo[c] = merge ? cand_cov_lo || own_cov_lo : own_cov_lo;
-      res_cov_hi[c] = merge ? cand_cov_hi || own_cov_hi : own_cov_hi;
+      res_wr_idx[c] = e2_wr_idx_q[c];
+      res_host[c] = wr_cmt_o[c].host;
+      res_cov_lo[c] = own_cov_lo;
+      res_cov_hi[c] = own_cov_hi;
     end
   end
   /* verilator lint_on ALWCOMBORDER */
@@ -441,7 +464,7 @@ module svr_msch_enq
       prev_first_q <= e2_first_q[ClientHost];
       for (int c = 0; c < NumClient; c++) begin
         prev_write_q[c]  <= res_write[c];
-        prev_wr_idx_q[c] <= res_wr_idx[c];
+        prev_wr_idx_q[c] <= wr_cmt_o[c].idx;
         prev_rd_idx_q[c] <= e2_rd_idx_q[c];
       end
     end

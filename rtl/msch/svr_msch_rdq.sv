@@ -384,11 +384,27 @@ module svr_msch_rdq
   // ==========================================================================
   // Candidate: second beat, then aged entry, then the select
   // ==========================================================================
-  logic pair_ok;
-  logic old_ok;
+  // Bank and row of every source are read beside the choice among them,
+  // because the launch compares them with the run cap. The other fields
+  // are only registered at launch and follow the choice.
+  typedef struct packed {
+    logic [BankW-1:0] bank;
+    logic [RowW-1:0]  row;
+  } place_t;
+
+  logic                  pair_ok;
+  logic                  old_ok;
+  place_t [RdqDepth-1:0] place;
+  place_t                cand_place;
 
   assign pair_ok = pair_valid_q && elig[pair_idx_q];
   assign old_ok  = old_valid && elig[old_idx] && aged_q[old_idx];
+
+  always_comb begin
+    for (int i = 0; i < RdqDepth; i++) begin
+      place[i] = '{bank: ent_q[i].bank, row: ent_q[i].row};
+    end
+  end
 
   always_comb begin
     cand_pair_o = 1'b0;
@@ -397,17 +413,24 @@ module svr_msch_rdq
       cand_idx_o   = pair_idx_q;
       cand_valid_o = 1'b1;
       cand_pair_o  = 1'b1;
+      cand_place   = place[pair_idx_q];
     end else if (old_ok) begin
       cand_idx_o   = old_idx;
       cand_valid_o = 1'b1;
       cand_old_o   = 1'b1;
+      cand_place   = place[old_idx];
     end else begin
       cand_idx_o   = pick_idx_i;
       cand_valid_o = pick_valid_i && elig[pick_idx_i];
+      cand_place   = place[pick_idx_i];
     end
   end
 
-  assign cand_ent_o = ent_q[cand_idx_o];
+  always_comb begin
+    cand_ent_o      = ent_q[cand_idx_o];
+    cand_ent_o.bank = cand_place.bank;
+    cand_ent_o.row  = cand_place.row;
+  end
 
   // the launch of a first beat offers its second beat in the next cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -39,6 +39,7 @@ module svr_msch_wrq
     output logic             [NumClient-1:0]             rsv_yield_o,
     input  logic             [NumClient-1:0]             urgent_set_i,
     input  logic             [NumClient-1:0]             fwd_inc_i,
+    input  logic             [ WrqDepth-1:0]             fwd_hold_i,
     input  logic             [NumClient-1:0][WrIdxW-1:0] rd_widx_i,
 
     // response of a write merged into a newer one
@@ -112,6 +113,10 @@ module svr_msch_wrq
   logic           [ WrqDepth-1:0][  CntW-1:0] fwd_cnt_q;
   logic           [ WrqDepth-1:0][  CntW-1:0] fwd_cnt_d;
   logic           [ WrqDepth-1:0]             urgent_up;
+  logic           [NumClient-1:0]             fwd_inc_q;
+  logic           [NumClient-1:0]             urgent_set_q;
+  logic           [NumClient-1:0][WrIdxW-1:0] rd_widx_q;
+  logic           [ WrqDepth-1:0]             fwd_pend;
   logic           [ WrqDepth-1:0][  AgeW-1:0] age_q;
   svr_msch_ent_t  [ WrqDepth-1:0]             ent_q;
   svr_msch_meta_t [ WrqDepth-1:0]             meta_q;
@@ -147,7 +152,7 @@ module svr_msch_wrq
 
   always_comb begin
     for (int i = 0; i < WrqDepth; i++) begin
-      fwd_zero_o[i] = fwd_cnt_q[i] == '0;
+      fwd_zero_o[i] = fwd_cnt_q[i] == '0 && !fwd_pend[i];
     end
   end
 
@@ -208,17 +213,33 @@ module svr_msch_wrq
     end
   end
 
-  // forwarded reads pending per write; a freed entry always left with zero,
-  // so a read of a higher lane can count a write committed in its cycle
+  // Forward counts and urgent marks from E2 are applied one cycle late, to
+  // keep the counter update off the hazard logic. A write with a count
+  // increment still registered is treated as having a forwarded read
+  // pending. A freed entry always left with zero, so a read of a higher lane
+  // can count a write committed in its cycle.
   localparam int unsigned IncW = $clog2(NumClient + 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_inc_q    <= '0;
+      urgent_set_q <= '0;
+      rd_widx_q    <= '0;
+    end else begin
+      fwd_inc_q    <= fwd_inc_i;
+      urgent_set_q <= urgent_set_i;
+      rd_widx_q    <= rd_widx_i;
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < WrqDepth; i++) begin
       logic [IncW-1:0] inc;
       inc = '0;
       for (int c = 0; c < NumClient; c++) begin
-        inc = inc + IncW'(fwd_inc_i[c] && rd_widx_i[c] == WrIdxW'(i));
+        inc = inc + IncW'(fwd_inc_q[c] && rd_widx_q[c] == WrIdxW'(i));
       end
+      fwd_pend[i]  = inc != '0;
       fwd_cnt_d[i] = fwd_cnt_q[i] + CntW'(inc)
           - CntW'(fwd_dec_i && fwd_dec_idx_i == WrIdxW'(i));
     end
@@ -339,7 +360,7 @@ module svr_msch_wrq
           rd_cnt_q[i] <= rd_cnt_q[i] - 1'b1;
         end
         for (int c = 0; c < NumClient; c++) begin
-          if (urgent_set_i[c] && rd_widx_i[c] == WrIdxW'(i)) begin
+          if (urgent_set_q[c] && rd_widx_q[c] == WrIdxW'(i) && !issued_q[i] && !launch_vec[i]) begin
             urgent_q[i] <= 1'b1;
           end
         end
@@ -395,7 +416,7 @@ module svr_msch_wrq
   always_comb begin
     for (int i = 0; i < WrqDepth; i++) begin
       elig[i] = valid_q[i] && !issued_q[i] && !waw_q[i] && !busy_q[i]
-          && rd_cnt_q[i] == '0 && fwd_cnt_q[i] == '0;
+          && rd_cnt_q[i] == '0 && fwd_zero_o[i] && !(fwd_hold_i[i] && !old_q[i]);
     end
   end
 
@@ -454,9 +475,26 @@ module svr_msch_wrq
   // ==========================================================================
   // Candidate: urgent write, then aged entry, then the select
   // ==========================================================================
-  logic old_ok;
+  // Eligibility, bank and row of both sources are read beside the choice,
+  // because the launch depends on them. The other fields follow the choice.
+  typedef struct packed {
+    logic [BankW-1:0] bank;
+    logic [RowW-1:0]  row;
+  } place_t;
 
-  assign old_ok = old_valid && elig[old_idx] && aged_q[old_idx];
+  logic                  old_ok;
+  logic                  pick_elig;
+  place_t [WrqDepth-1:0] place;
+  place_t                cand_place;
+
+  always_comb begin
+    for (int i = 0; i < WrqDepth; i++) begin
+      place[i] = '{bank: ent_q[i].bank, row: ent_q[i].row};
+    end
+  end
+
+  assign old_ok    = old_valid && elig[old_idx] && aged_q[old_idx];
+  assign pick_elig = elig[pick_idx_i];
 
   always_comb begin
     cand_urgent_o = 1'b0;
@@ -472,9 +510,15 @@ module svr_msch_wrq
     end
   end
 
-  assign cand_elig    = elig[cand_idx_o];
-  assign cand_valid_o = cand_old_o || (pick_valid_i && cand_elig);
-  assign cand_ent_o   = ent_q[cand_idx_o];
+  assign cand_elig    = cand_old_o || pick_elig;
+  assign cand_valid_o = cand_old_o || (pick_valid_i && pick_elig);
+  assign cand_place   = cand_old_o ? place[old_idx] : place[pick_idx_i];
+
+  always_comb begin
+    cand_ent_o      = ent_q[cand_idx_o];
+    cand_ent_o.bank = cand_place.bank;
+    cand_ent_o.row  = cand_place.row;
+  end
 
   // ==========================================================================
   // Write response

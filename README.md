@@ -131,11 +131,19 @@ with ideal inputs. The following table gives the unit runs made since.
 | `svr_ldec`, issue stalled by the scheduler's ready | 72,707 | +253.0 ps (scheduler ready through the locate stall chain into the store buffer read forwarding) | `make synth-unit UNIT=ldec` |
 | `svr_ldec`, skid register behind issue, return index registered | 78,058 | +704.1 ps (stage-2 write into the store buffer read forwarding) | `make synth-unit UNIT=ldec` |
 | `svr_mdc`, capacity refusal compared by page | 179,328 | +340.0 ps (engine stage input to the ring append output), +638.1 ps register to register, +693.0 ps from the capacity page input | `make synth-unit UNIT=mdc` |
+| `svr_msch`, launch seen by the E2 hazard check | 326,321 | -1,692.4 ps (aged read through the launch choice and E2 into a write's forward count) | `make synth-unit UNIT=msch` |
+| `svr_msch`, launch off E2, forward counts registered | 344,980 | -296.9 ps (E2 read lane through the write launch into the read aged-entry FIFO) | `make synth-unit UNIT=msch` |
 
-The scheduler's select now registers the first two eligible entries in
-stage 1, so the launch path holds no search, and the run length is computed
-beside the launch choice. Its unit synthesis did not finish, so the effect
-on the -2,062 ps path is not measured. The host port's -15,392 ps path was
+The scheduler's select registers the first two eligible entries in stage 1,
+so the launch path holds no search, and the run length is computed beside
+the launch choice. The scheduler rows were run with `NUM_CORES=2
+SYNTH_HIERARCHICAL=1`. In the second, the enqueue stage E2 no longer sees
+the launch of its own cycle, forward counts and urgent marks reach the
+write entries a cycle after E2, and bank and row of every candidate source
+are read beside the launch choice. Its setup TNS fell from -7,413,634 ps to
+-188,001 ps. The remaining paths run through the E2 hazard logic of one
+cycle (the newest-write lookup into the merge decision) and through the
+launch into the aged-entry FIFOs. The host port's -15,392 ps path was
 reworked before this table and is not measured since either.
 
 The design is far past 40,000 cells, so `make pnr` takes it unit by unit at
