@@ -123,17 +123,30 @@ module svr_hif
   // ==========================================================================
   // Partition limits
   // ==========================================================================
+  // The limits are registered here, so a change reaches admission and the
+  // write credits one cycle after the register write. This keeps the
+  // register file's output delay off the admission decision.
   logic [NumPart-1:0][RdTrkW:0] rd_min;
   logic [NumPart-1:0][RdTrkW:0] rd_max;
   logic [NumPart-1:0][WrTrkW:0] wr_min;
   logic [NumPart-1:0][WrTrkW:0] wr_max;
+  logic [NumPart-1:0][WrTrkW:0] wq_max;
 
-  always_comb begin
-    for (int unsigned p = 0; p < NumPart; p++) begin
-      rd_min[p] = csr_hif_part_i[p].rd_min;
-      rd_max[p] = csr_hif_part_i[p].rd_max;
-      wr_min[p] = csr_hif_part_i[p].wr_min;
-      wr_max[p] = csr_hif_part_i[p].wr_max;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_min <= '0;
+      rd_max <= '0;
+      wr_min <= '0;
+      wr_max <= '0;
+      wq_max <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumPart; p++) begin
+        rd_min[p] <= csr_hif_part_i[p].rd_min;
+        rd_max[p] <= csr_hif_part_i[p].rd_max;
+        wr_min[p] <= csr_hif_part_i[p].wr_min;
+        wr_max[p] <= csr_hif_part_i[p].wr_max;
+        wq_max[p] <= csr_hif_part_i[p].wq_max;
+      end
     end
   end
 
@@ -565,7 +578,7 @@ module svr_hif
       .region_i           (csr_hif_region_i),
       .hold_i             (csr_hif_region_hold_i),
       .busy_o             (hif_csr_region_busy_o),
-      .part_cfg_i         (csr_hif_part_i),
+      .wq_max_i           (wq_max),
       .allow_i            (qos_hif_allow_i),
       .prio_i             (qos_hif_prio_i),
       .want_o             (hif_qos_want_o),

@@ -63,6 +63,7 @@ module svr_hif_chk
     input logic                            haz_wr_ret_valid_q,
     input logic [    RdTrkW:0]             haz_wr_ret_ptr_q,
     input logic [         6:0]             credit_total,
+    input logic [ NumPart-1:0][       6:0] credit_held,
 
     // grant and fences
     input logic                    disp_pop,
@@ -81,18 +82,36 @@ module svr_hif_chk
     input logic [     NumPart-1:0][WrTrkW:0] wr_pool_min,
     input logic [       PartW-1:0]           wr_pool_req,
     input logic [WrTrkW+PartW+1:0]           wr_pool_others,
-    input logic [NumRdTrk-1:0]               rd_in_flight,
-    input logic [NumRdTrk-1:0]               rd_free,
-    input logic [NumWrTrk-1:0]               wr_in_flight,
-    input logic [NumWrTrk-1:0]               wr_free,
+    input logic [    NumRdTrk-1:0]           rd_in_flight,
+    input logic [    NumRdTrk-1:0]           rd_free,
+    input logic [    NumWrTrk-1:0]           wr_in_flight,
+    input logic [    NumWrTrk-1:0]           wr_free,
 
     // frame-wait order
-    input logic                mdc_hif_nack_valid_i,
-    input svr_nack_t           mdc_hif_nack_i,
-    input logic [NumWrTrk-1:0] frame_member,
-    input logic [NumWrTrk-1:0] frame_head,
-    input logic [ NumPart-1:0] frame_wait,
-    input logic [NumWrTrk-1:0] frame_wake
+    input logic                     mdc_hif_nack_valid_i,
+    input svr_nack_t                mdc_hif_nack_i,
+    input logic      [NumWrTrk-1:0] frame_member,
+    input logic      [NumWrTrk-1:0] frame_head,
+    input logic      [ NumPart-1:0] frame_wait,
+    input logic      [NumWrTrk-1:0] frame_wake,
+
+    // write credit events and the dispatcher's fetch and check stages
+    input logic                 credit_take,
+    input logic     [      1:0] credit_take_cnt,
+    input logic     [PartW-1:0] credit_take_part,
+    input logic     [      1:0] credit_nack_cnt,
+    input logic                 msch_hif_wcredit_valid_i,
+    input logic     [PartW-1:0] msch_hif_wcredit_part_i,
+    input logic                 ldec_hif_wr_valid_i,
+    input svr_hwr_t             ldec_hif_wr_i,
+    input logic                 disp_d1_valid,
+    input logic                 disp_d1_wr,
+    input logic                 disp_d1_two,
+    input logic     [PartW-1:0] disp_d1_part,
+    input logic                 disp_d2_valid,
+    input logic                 disp_d2_wr,
+    input logic                 disp_d2_two,
+    input logic     [PartW-1:0] disp_d2_part
 );
 
   localparam int unsigned SeqW = 32;
@@ -326,6 +345,53 @@ module svr_hif_chk
   end
 
   // ==========================================================================
+  // Held write credits against a ghost
+  // ==========================================================================
+  // The ghost counts the credits taken at the check stage and returned.
+  // The dispatcher's counts must equal it plus the credits of the
+  // write-class operations in its fetch and check stages.
+  logic [NumPart-1:0][6:0] g_taken_q;
+  logic g_credit_nack;
+
+  assign g_credit_nack = mdc_hif_nack_valid_i && mdc_hif_nack_i.op == LopWrite;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      g_taken_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumPart; p++) begin
+        g_taken_q[p] <= g_taken_q[p]
+            + (credit_take && credit_take_part == PartW'(p) ? 7'(credit_take_cnt) : 7'd0)
+            - 7'(msch_hif_wcredit_valid_i && msch_hif_wcredit_part_i == PartW'(p))
+            - (ldec_hif_wr_valid_i && ldec_hif_wr_i.part == PartW'(p) ?
+               7'(ldec_hif_wr_i.credit) : 7'd0)
+            - (g_credit_nack && mdc_hif_nack_i.part == PartW'(p) ? 7'(credit_nack_cnt) : 7'd0);
+      end
+    end
+  end
+
+  function automatic logic [6:0] g_stage_credits(logic valid, logic write, logic two);
+    return valid && write ? 7'(two) + 7'd1 : 7'd0;
+  endfunction
+
+  logic [NumPart-1:0][6:0] g_held;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      g_held[p] = g_taken_q[p];
+      if (disp_d1_part == PartW'(p)) begin
+        g_held[p] = g_held[p] + g_stage_credits(disp_d1_valid, disp_d1_wr, disp_d1_two);
+      end
+      if (disp_d2_part == PartW'(p)) begin
+        g_held[p] = g_held[p] + g_stage_credits(disp_d2_valid, disp_d2_wr, disp_d2_two);
+      end
+    end
+  end
+
+  a_credit_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_held == g_held);
+
+  // ==========================================================================
   // Frame-wait order against a ghost
   // ==========================================================================
   // The ghost numbers each write at its first NackFrame and drops it a
@@ -499,77 +565,94 @@ module svr_hif_chk
 endmodule
 
 bind svr_hif svr_hif_chk u_chk (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .s_arready_o         (s_arready_o),
-    .s_awready_o         (s_awready_o),
-    .s_wready_o          (s_wready_o),
-    .s_rvalid_o          (s_rvalid_o),
-    .s_rready_i          (s_rready_i),
-    .s_rid_o             (s_rid_o),
-    .s_rdata_o           (s_rdata_o),
-    .s_rresp_o           (s_rresp_o),
-    .s_rlast_o           (s_rlast_o),
-    .s_bvalid_o          (s_bvalid_o),
-    .s_bready_i          (s_bready_i),
-    .s_bid_o             (s_bid_o),
-    .s_bresp_o           (s_bresp_o),
-    .hif_disp_valid_o    (hif_disp_valid_o),
-    .hif_csr_err_valid_o (hif_csr_err_valid_o),
-    .hif_eng_fence_done_o(hif_eng_fence_done_o),
-    .hif_lcmp_valid_o    (hif_lcmp_valid_o),
-    .hif_lcmp_ready_i    (hif_lcmp_ready_i),
-    .hif_lcmp_op_o       (hif_lcmp_op_o),
-    .hif_lcmp_wdata_o    (hif_lcmp_wdata_o),
-    .rd_alloc            (rd_alloc),
-    .rd_grant_idx        (rd_grant_idx),
-    .rd_line_addr        (rd_line_addr),
-    .rd_line_resp        (rd_line_resp),
-    .wr_alloc            (wr_alloc),
-    .wr_grant_idx        (wr_grant_idx),
-    .wr_line_addr        (wr_line_addr),
-    .wr_line_resp        (wr_line_resp),
-    .rd_done             (rd_done),
-    .wr_done             (wr_done),
-    .rd_ret_valid        (rd_ret_valid),
-    .rd_ret_idx          (rd_ret_idx),
-    .wr_ret_valid        (wr_ret_valid),
-    .wr_ret_idx          (wr_ret_idx),
-    .haz_rd_prev_valid   (u_haz.rd_prev_valid_q),
-    .haz_wr_prev_valid   (u_haz.wr_prev_valid_q),
-    .haz_rd_prev         (u_haz.rd_prev_q),
-    .haz_wr_prev         (u_haz.wr_prev_q),
-    .haz_rd_pw_valid     (u_haz.rd_pw_valid_q),
-    .haz_rd_pw           (u_haz.rd_pw_q),
-    .haz_rd_hv           (u_haz.rd_hv_q),
-    .haz_wr_hv           (u_haz.wr_hv_q),
-    .haz_rd_ret_valid_q  (u_haz.rd_ret_valid_q),
-    .haz_rd_ret_ptr_q    (u_haz.rd_ret_ptr_q),
-    .haz_wr_ret_valid_q  (u_haz.wr_ret_valid_q),
-    .haz_wr_ret_ptr_q    (u_haz.wr_ret_ptr_q),
-    .credit_total        (u_disp.credit_total_q),
-    .disp_pop            (u_disp.pop),
-    .disp_part           (u_disp.part_idx),
-    .grant_share_req     (u_disp.u_grant.share_req),
-    .qos_hif_prio_i      (qos_hif_prio_i),
-    .qos_hif_allow_i     (qos_hif_allow_i),
-    .eng_hif_fence_req_i (eng_hif_fence_req_i),
-    .rd_pool_used        (u_pool_rd.used_q),
-    .rd_pool_min         (u_pool_rd.part_min_i),
-    .rd_pool_req         (u_pool_rd.req_part_i),
-    .rd_pool_others      (u_pool_rd.others_now),
-    .wr_pool_used        (u_pool_wr.used_q),
-    .wr_pool_min         (u_pool_wr.part_min_i),
-    .wr_pool_req         (u_pool_wr.req_part_i),
-    .wr_pool_others      (u_pool_wr.others_now),
-    .rd_in_flight        (u_disp.rd_flight_q),
-    .rd_free             (u_pool_rd.free_q),
-    .wr_in_flight        (u_disp.wr_flight_q),
-    .wr_free             (u_pool_wr.free_q),
-    .mdc_hif_nack_valid_i(mdc_hif_nack_valid_i),
-    .mdc_hif_nack_i      (mdc_hif_nack_i),
-    .frame_member        (frame_member),
-    .frame_head          (hif_mdc_frame_head_o),
-    .frame_wait          (hif_mdc_frame_wait_o),
-    .frame_wake          (frame_wake)
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_ni),
+    .s_arready_o             (s_arready_o),
+    .s_awready_o             (s_awready_o),
+    .s_wready_o              (s_wready_o),
+    .s_rvalid_o              (s_rvalid_o),
+    .s_rready_i              (s_rready_i),
+    .s_rid_o                 (s_rid_o),
+    .s_rdata_o               (s_rdata_o),
+    .s_rresp_o               (s_rresp_o),
+    .s_rlast_o               (s_rlast_o),
+    .s_bvalid_o              (s_bvalid_o),
+    .s_bready_i              (s_bready_i),
+    .s_bid_o                 (s_bid_o),
+    .s_bresp_o               (s_bresp_o),
+    .hif_disp_valid_o        (hif_disp_valid_o),
+    .hif_csr_err_valid_o     (hif_csr_err_valid_o),
+    .hif_eng_fence_done_o    (hif_eng_fence_done_o),
+    .hif_lcmp_valid_o        (hif_lcmp_valid_o),
+    .hif_lcmp_ready_i        (hif_lcmp_ready_i),
+    .hif_lcmp_op_o           (hif_lcmp_op_o),
+    .hif_lcmp_wdata_o        (hif_lcmp_wdata_o),
+    .rd_alloc                (rd_alloc),
+    .rd_grant_idx            (rd_grant_idx),
+    .rd_line_addr            (rd_line_addr),
+    .rd_line_resp            (rd_line_resp),
+    .wr_alloc                (wr_alloc),
+    .wr_grant_idx            (wr_grant_idx),
+    .wr_line_addr            (wr_line_addr),
+    .wr_line_resp            (wr_line_resp),
+    .rd_done                 (rd_done),
+    .wr_done                 (wr_done),
+    .rd_ret_valid            (rd_ret_valid),
+    .rd_ret_idx              (rd_ret_idx),
+    .wr_ret_valid            (wr_ret_valid),
+    .wr_ret_idx              (wr_ret_idx),
+    .haz_rd_prev_valid       (u_haz.rd_prev_valid_q),
+    .haz_wr_prev_valid       (u_haz.wr_prev_valid_q),
+    .haz_rd_prev             (u_haz.rd_prev_q),
+    .haz_wr_prev             (u_haz.wr_prev_q),
+    .haz_rd_pw_valid         (u_haz.rd_pw_valid_q),
+    .haz_rd_pw               (u_haz.rd_pw_q),
+    .haz_rd_hv               (u_haz.rd_hv_q),
+    .haz_wr_hv               (u_haz.wr_hv_q),
+    .haz_rd_ret_valid_q      (u_haz.rd_ret_valid_q),
+    .haz_rd_ret_ptr_q        (u_haz.rd_ret_ptr_q),
+    .haz_wr_ret_valid_q      (u_haz.wr_ret_valid_q),
+    .haz_wr_ret_ptr_q        (u_haz.wr_ret_ptr_q),
+    .credit_total            (u_disp.credit_total_q),
+    .credit_held             (u_disp.credit_q),
+    .disp_pop                (u_disp.pop),
+    .disp_part               (u_disp.part_idx),
+    .grant_share_req         (u_disp.u_grant.share_req),
+    .qos_hif_prio_i          (qos_hif_prio_i),
+    .qos_hif_allow_i         (qos_hif_allow_i),
+    .eng_hif_fence_req_i     (eng_hif_fence_req_i),
+    .rd_pool_used            (u_pool_rd.used_q),
+    .rd_pool_min             (u_pool_rd.part_min_i),
+    .rd_pool_req             (u_pool_rd.req_part_i),
+    .rd_pool_others          (u_pool_rd.others_now),
+    .wr_pool_used            (u_pool_wr.used_q),
+    .wr_pool_min             (u_pool_wr.part_min_i),
+    .wr_pool_req             (u_pool_wr.req_part_i),
+    .wr_pool_others          (u_pool_wr.others_now),
+    .rd_in_flight            (u_disp.rd_flight_q),
+    .rd_free                 (u_pool_rd.free_q),
+    .wr_in_flight            (u_disp.wr_flight_q),
+    .wr_free                 (u_pool_wr.free_q),
+    .mdc_hif_nack_valid_i    (mdc_hif_nack_valid_i),
+    .mdc_hif_nack_i          (mdc_hif_nack_i),
+    .frame_member            (frame_member),
+    .frame_head              (hif_mdc_frame_head_o),
+    .frame_wait              (hif_mdc_frame_wait_o),
+    .frame_wake              (frame_wake),
+    .credit_take             (u_disp.credit_take),
+    .credit_take_cnt         (u_disp.credit_take_cnt),
+    .credit_take_part        (u_disp.credit_take_part),
+    .credit_nack_cnt         (u_disp.credit_nack_cnt),
+    .msch_hif_wcredit_valid_i(msch_hif_wcredit_valid_i),
+    .msch_hif_wcredit_part_i (msch_hif_wcredit_part_i),
+    .ldec_hif_wr_valid_i     (ldec_hif_wr_valid_i),
+    .ldec_hif_wr_i           (ldec_hif_wr_i),
+    .disp_d1_valid           (u_disp.d1_valid_q),
+    .disp_d1_wr              (u_disp.d1_wr_q),
+    .disp_d1_two             (u_disp.d1_two_q),
+    .disp_d1_part            (u_disp.d1_part_q),
+    .disp_d2_valid           (u_disp.d2_valid_q),
+    .disp_d2_wr              (u_disp.d2_wr_q),
+    .disp_d2_two             (u_disp.d2_two_q),
+    .disp_d2_part            (u_disp.d2_part_q)
 );

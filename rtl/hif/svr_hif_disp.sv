@@ -18,26 +18,26 @@ module svr_hif_disp
     output logic [  PartW-1:0]             pop_part_o,
 
     // tracker attributes
-    input logic [NumRdTrk-1:0][  RegionW-1:0] rd_region_i,
-    input logic [NumWrTrk-1:0][  RegionW-1:0] wr_region_i,
-    input logic [NumWrTrk-1:0]                wr_partial_i,
-    input logic                               rd_alloc_i,
-    input logic [  RdTrkW-1:0]                rd_alloc_idx_i,
-    input logic [HostLineW-1:0]               rd_alloc_line_i,
-    input logic [  RegionW-1:0]               rd_alloc_region_i,
-    input logic                               wr_alloc_i,
-    input logic [  WrTrkW-1:0]                wr_alloc_idx_i,
-    input logic [HostLineW-1:0]               wr_alloc_line_i,
-    input logic [  RegionW-1:0]               wr_alloc_region_i,
-    input logic [NumWrTrk-1:0]                wr_merged_set_i,
+    input logic [ NumRdTrk-1:0][RegionW-1:0] rd_region_i,
+    input logic [ NumWrTrk-1:0][RegionW-1:0] wr_region_i,
+    input logic [ NumWrTrk-1:0]              wr_partial_i,
+    input logic                              rd_alloc_i,
+    input logic [   RdTrkW-1:0]              rd_alloc_idx_i,
+    input logic [HostLineW-1:0]              rd_alloc_line_i,
+    input logic [  RegionW-1:0]              rd_alloc_region_i,
+    input logic                              wr_alloc_i,
+    input logic [   WrTrkW-1:0]              wr_alloc_idx_i,
+    input logic [HostLineW-1:0]              wr_alloc_line_i,
+    input logic [  RegionW-1:0]              wr_alloc_region_i,
+    input logic [ NumWrTrk-1:0]              wr_merged_set_i,
 
     // configuration and regulator
-    input  svr_region_t   [NumRegion-1:0] region_i,
-    input  logic          [NumRegion-1:0] hold_i,
-    output logic          [NumRegion-1:0] busy_o,
-    input  svr_part_cfg_t [  NumPart-1:0] part_cfg_i,
-    input  logic          [  NumPart-1:0] allow_i,
-    input  svr_prio_e     [  NumPart-1:0] prio_i,
+    input  svr_region_t [NumRegion-1:0]           region_i,
+    input  logic        [NumRegion-1:0]           hold_i,
+    output logic        [NumRegion-1:0]           busy_o,
+    input  logic        [  NumPart-1:0][WrTrkW:0] wq_max_i,
+    input  logic        [  NumPart-1:0]           allow_i,
+    input  svr_prio_e   [  NumPart-1:0]           prio_i,
 
     // partitions with a line operation ready for a grant
     output logic [NumPart-1:0] want_o,
@@ -62,8 +62,8 @@ module svr_hif_disp
     input logic [RdTrkW-1:0]             rd_comp_idx_i,
 
     // write credits
-    input logic             credit_msch_valid_i,
-    input logic [PartW-1:0] credit_msch_part_i,
+    input logic              credit_msch_valid_i,
+    input logic [ PartW-1:0] credit_msch_part_i,
     input logic              credit_ldec_valid_i,
     input logic [       1:0] credit_ldec_cnt_i,
     input logic [ PartW-1:0] credit_ldec_part_i,
@@ -116,6 +116,7 @@ module svr_hif_disp
   logic d1_wr_q;
   logic d1_two_q;
   logic [PartW-1:0] d1_part_q;
+  logic [RdTrkW-1:0] d1_idx_q;
   logic d2_valid_q;
   logic d2_wr_q;
   logic d2_two_q;
@@ -128,6 +129,9 @@ module svr_hif_disp
   logic [NumWrTrk-1:0] wr_tiered_q;
   logic [NumWrTrk-1:0] wr_two_q;
   logic [NumPart-1:0] head_two;
+  logic [PartW-1:0] part_idx;
+  logic pop;
+  logic pop_wr;
 
   // Tiered flag per write tracker, a cycle behind the region table. A
   // write whose region became tiered since is sent back at the check stage.
@@ -153,35 +157,58 @@ module svr_hif_disp
     end
   end
 
-  // Write-class operations still in the fetch and check stages count as
-  // taken, because their credits are only taken at the check stage.
-  function automatic logic [CreditW:0] pipe_credits(input logic valid, input logic write,
-                                                    input logic two);
-    return valid && write ? (CreditW + 1)'(two) + 1'b1 : '0;
-  endfunction
+  // The counts hold the credits of write-class operations in the fetch and
+  // check stages as well. A grant reserves them at once, and the check
+  // stage converts the reservation into the credits it takes, so the grant
+  // compares registered counts. The grant is the last select of the update.
+  logic [NumPart-1:0] credit_one_ok;
+  logic [NumPart-1:0] credit_two_ok;
+  logic [CreditW-1:0] credit_leave_cnt;
+  logic [NumPart-1:0][CreditW-1:0] credit_base;
+  logic [CreditW-1:0] credit_total_base;
+  logic credit_reserve;
+  logic credit_reserve_two;
 
   always_comb begin
-    logic [CreditW:0] pipe_total;
-    logic [CreditW:0] pipe_part;
-    logic [CreditW:0] need;
     logic [CreditW:0] share;
-    pipe_total = pipe_credits(d1_valid_q, d1_wr_q, d1_two_q) +
-        pipe_credits(d2_valid_q, d2_wr_q, d2_two_q);
+    logic [CreditW:0] share_two;
     for (int unsigned p = 0; p < NumPart; p++) begin
-      pipe_part = pipe_credits(d1_valid_q && d1_part_q == PartW'(p), d1_wr_q, d1_two_q) +
-          pipe_credits(d2_valid_q && d2_part_q == PartW'(p), d2_wr_q, d2_two_q);
-      need  = (CreditW + 1)'(head_two[p]) + 1'b1;
-      share = (CreditW + 1)'(part_cfg_i[p].wq_max);
-      if (head_two[p] && part_cfg_i[p].wq_max == (WrTrkW + 1)'(1)) begin
-        share = (CreditW + 1)'(2);
-      end
-      credit_ok[p] = (CreditW + 1)'(credit_q[p]) + pipe_part + need <= share
-                  && (CreditW + 1)'(credit_total_q) + pipe_total + need
-                     <= (CreditW + 1)'(WrqHostMax);
+      share = (CreditW + 1)'(wq_max_i[p]);
+      share_two = (wq_max_i[p] == (WrTrkW + 1)'(1)) ? (CreditW + 1)'(2) : share;
+      credit_one_ok[p] = (CreditW + 1)'(credit_q[p]) + (CreditW + 1)'(1) <= share
+                      && (CreditW + 1)'(credit_total_q) + (CreditW + 1)'(1)
+                         <= (CreditW + 1)'(WrqHostMax);
+      credit_two_ok[p] = (CreditW + 1)'(credit_q[p]) + (CreditW + 1)'(2) <= share_two
+                      && (CreditW + 1)'(credit_total_q) + (CreditW + 1)'(2)
+                         <= (CreditW + 1)'(WrqHostMax);
+      credit_ok[p] = head_two[p] ? credit_two_ok[p] : credit_one_ok[p];
     end
   end
 
-  assign credit_nack_cnt = wr_two_q[credit_nack_idx_i] ? 2'd2 : 2'd1;
+  assign credit_nack_cnt    = wr_two_q[credit_nack_idx_i] ? 2'd2 : 2'd1;
+  assign credit_leave_cnt   = d2_valid_q && !stall && d2_wr_q ? CreditW'(d2_two_q) + 1'b1 : '0;
+  assign credit_reserve     = pop && pop_wr;
+  assign credit_reserve_two = head_two[part_idx];
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      credit_base[p] = credit_q[p]
+                     + (credit_take && credit_take_part == PartW'(p) ?
+                        CreditW'(credit_take_cnt) : '0)
+                     - (d2_part_q == PartW'(p) ? credit_leave_cnt : '0)
+                     - CreditW'(credit_msch_valid_i && credit_msch_part_i == PartW'(p))
+                     - (credit_ldec_valid_i && credit_ldec_part_i == PartW'(p) ?
+                        CreditW'(credit_ldec_cnt_i) : '0)
+                     - (credit_nack_valid_i && credit_nack_part_i == PartW'(p) ?
+                        CreditW'(credit_nack_cnt) : '0);
+    end
+    credit_total_base = credit_total_q
+                      + (credit_take ? CreditW'(credit_take_cnt) : '0)
+                      - credit_leave_cnt
+                      - CreditW'(credit_msch_valid_i)
+                      - (credit_ldec_valid_i ? CreditW'(credit_ldec_cnt_i) : '0)
+                      - (credit_nack_valid_i ? CreditW'(credit_nack_cnt) : '0);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,20 +216,17 @@ module svr_hif_disp
       credit_total_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NumPart; p++) begin
-        credit_q[p] <= credit_q[p]
-                     + (credit_take && credit_take_part == PartW'(p) ?
-                        CreditW'(credit_take_cnt) : '0)
-                     - CreditW'(credit_msch_valid_i && credit_msch_part_i == PartW'(p))
-                     - (credit_ldec_valid_i && credit_ldec_part_i == PartW'(p) ?
-                        CreditW'(credit_ldec_cnt_i) : '0)
-                     - (credit_nack_valid_i && credit_nack_part_i == PartW'(p) ?
-                        CreditW'(credit_nack_cnt) : '0);
+        if (credit_reserve && part_idx == PartW'(p)) begin
+          credit_q[p] <= credit_base[p] + (credit_reserve_two ? CreditW'(2) : CreditW'(1));
+        end else begin
+          credit_q[p] <= credit_base[p];
+        end
       end
-      credit_total_q <= credit_total_q
-                      + (credit_take ? CreditW'(credit_take_cnt) : '0)
-                      - CreditW'(credit_msch_valid_i)
-                      - (credit_ldec_valid_i ? CreditW'(credit_ldec_cnt_i) : '0)
-                      - (credit_nack_valid_i ? CreditW'(credit_nack_cnt) : '0);
+      if (credit_reserve) begin
+        credit_total_q <= credit_total_base + (credit_reserve_two ? CreditW'(2) : CreditW'(1));
+      end else begin
+        credit_total_q <= credit_total_base;
+      end
     end
   end
 
@@ -212,9 +236,6 @@ module svr_hif_disp
   logic [NumPart-1:0] rd_elig;
   logic [NumPart-1:0] wr_elig;
   logic part_valid;
-  logic [PartW-1:0] part_idx;
-  logic pop;
-  logic pop_wr;
   logic [RdTrkW-1:0] pop_idx;
   logic pop_first;
   logic [NumRdTrk-1:0] rd_granted_q;
@@ -241,10 +262,26 @@ module svr_hif_disp
   assign wr_pop_o   = pop && pop_wr;
   assign pop_part_o = part_idx;
   assign pop_idx    = pop_wr ? RdTrkW'(wr_head_i[part_idx]) : rd_head_i[part_idx];
-  assign pop_first  = pop_wr ? !wr_granted_q[WrTrkW'(pop_idx)] : !rd_granted_q[pop_idx];
+
+  // Whether each partition's heads were granted before is looked up ahead of
+  // the grant, which then only picks a partition.
+  logic [NumPart-1:0] rd_head_first;
+  logic [NumPart-1:0] wr_head_first;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      rd_head_first[p] = !rd_granted_q[rd_head_i[p]];
+      wr_head_first[p] = !wr_granted_q[wr_head_i[p]];
+    end
+  end
+
+  assign pop_first = pop_wr ? wr_head_first[part_idx] : rd_head_first[part_idx];
 
   // A line is reported once, at its first grant. A merge read is reported as
   // its write, and a retry after a NACK or a hold is not reported again.
+  // The granted bit is set from the fetch stage, a cycle after the grant,
+  // which keeps the tracker select off the grant path. A tracker in flight
+  // is never granted again that soon.
   logic disp_valid_q;
   logic disp_wr_q;
   logic [PartW-1:0] disp_part_q;
@@ -256,11 +293,11 @@ module svr_hif_disp
       wr_granted_q <= '0;
     end else begin
       disp_valid_q <= pop && pop_first;
-      if (rd_pop_o) begin
-        rd_granted_q[pop_idx] <= 1'b1;
+      if (d1_valid_q && !d1_wr_q) begin
+        rd_granted_q[d1_idx_q] <= 1'b1;
       end
-      if (wr_pop_o) begin
-        wr_granted_q[WrTrkW'(pop_idx)] <= 1'b1;
+      if (d1_valid_q && d1_wr_q) begin
+        wr_granted_q[WrTrkW'(d1_idx_q)] <= 1'b1;
       end
       if (rd_alloc_i) begin
         rd_granted_q[rd_alloc_idx_i] <= 1'b0;
@@ -285,7 +322,6 @@ module svr_hif_disp
   // ==========================================================================
   // Fetch stage
   // ==========================================================================
-  logic [RdTrkW-1:0] d1_idx_q;
   svr_prio_e d1_prio_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -317,7 +353,7 @@ module svr_hif_disp
   logic [RdTrkW-1:0] attr_rd_idx;
   logic [AttrW-1:0] rd_attr;
   logic [AttrW-1:0] wr_attr;
-  logic [  RegionW-1:0] d1_region;
+  logic [RegionW-1:0] d1_region;
   logic [HostLineW-1:0] d1_line;
 
   assign attr_rd_en  = pop || (stall && d1_valid_q);
@@ -432,7 +468,7 @@ module svr_hif_disp
   end
 
   // A tiered write granted with one credit goes back to its list
-  assign d2_short = d2_op == LopWrite && d2_entry.mode == ModeTiered && !d2_two_q;
+  assign d2_short         = d2_op == LopWrite && d2_entry.mode == ModeTiered && !d2_two_q;
 
   assign credit_take      = d2_go && d2_op == LopWrite;
   assign credit_take_cnt  = d2_entry.mode == ModeTiered ? 2'd2 : 2'd1;

@@ -44,34 +44,56 @@ module svr_hif_pool
   logic [CntW+PartW-1:0] deficit_sum;
   logic grant;
   logic [CntW-1:0] release_cnt;
-  logic [CntW-1:0] head_used;
-  logic under_min;
-  logic above_reserve;
-  logic signed [CntW+PartW:0] others_now;
+  logic [NumPart-1:0] take;
+  logic [NumPart-1:0][FreePorts:0] part_frees;
 
   // ==========================================================================
   // Free bitmap and prefetched candidate
   // ==========================================================================
   // The candidate is found one cycle ahead so the find-first stays off the
-  // admission path. The candidate granted this cycle is masked out.
-  always_comb begin
-    free_masked = free_q;
-    if (grant) begin
-      free_masked[cand_idx_q] = 1'b0;
-    end
-  end
+  // admission path. Two searches run, with and without the current
+  // candidate, and the grant picks one at the end of the cycle.
+  logic [NumTrk-1:0] cand_sel;
+  logic [NumTrk-1:0] free_other;
+  logic other_valid;
+  logic [IdxW-1:0] other_idx;
+  logic any_valid;
+  logic [IdxW-1:0] any_idx;
+
+  svr_hif_dec #(
+      .N(NumTrk)
+  ) u_cand_dec (
+      .valid_i(1'b1),
+      .idx_i  (cand_idx_q),
+      .sel_o  (cand_sel)
+  );
+
+  assign free_other = free_q & ~cand_sel;
 
   svr_hif_ffs #(
       .N        (NumTrk),
       .GroupSize(16)
-  ) u_ffs (
-      .req_i  (free_masked),
-      .valid_o(cand_valid_d),
-      .idx_o  (cand_idx_d)
+  ) u_ffs_other (
+      .req_i  (free_other),
+      .valid_o(other_valid),
+      .idx_o  (other_idx)
   );
 
+  svr_hif_ffs #(
+      .N        (NumTrk),
+      .GroupSize(16)
+  ) u_ffs_any (
+      .req_i  (free_q),
+      .valid_o(any_valid),
+      .idx_o  (any_idx)
+  );
+
+  assign cand_valid_d = grant ? other_valid : any_valid;
+  assign cand_idx_d   = grant ? other_idx : any_idx;
+
   always_comb begin
-    free_d = free_masked;
+    free_masked = free_q & ~({NumTrk{grant}} & cand_sel);
+    free_d      = free_masked;
     for (int unsigned f = 0; f < FreePorts; f++) begin
       if (free_valid_i[f]) begin
         free_d[free_idx_i[f]] = 1'b1;
@@ -100,15 +122,20 @@ module svr_hif_pool
   // ==========================================================================
   // Partition counts
   // ==========================================================================
+  // Every count is prepared with and without this cycle's grant, which
+  // selects at the end of the cycle.
+  logic [NumPart-1:0][CntW-1:0] used_left;
+
   always_comb begin
-    used_d = used_q;
-    if (grant) begin
-      used_d[req_part_i] = used_d[req_part_i] + 1'b1;
-    end
-    for (int unsigned f = 0; f < FreePorts; f++) begin
-      if (free_valid_i[f]) begin
-        used_d[owner_q[free_idx_i[f]]] = used_d[owner_q[free_idx_i[f]]] - 1'b1;
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      take[p] = grant && req_part_i == PartW'(p);
+      part_frees[p] = '0;
+      for (int unsigned f = 0; f < FreePorts; f++) begin
+        part_frees[p] = part_frees[p] + (FreePorts + 1)'(free_valid_i[f]
+                                                          && owner_q[free_idx_i[f]] == PartW'(p));
       end
+      used_left[p] = used_q[p] - CntW'(part_frees[p]);
+      used_d[p]    = take[p] ? used_left[p] + 1'b1 : used_left[p];
     end
   end
 
@@ -119,13 +146,17 @@ module svr_hif_pool
     end
   end
 
+  logic [CntW-1:0] free_cnt_left;
+
+  assign free_cnt_left = free_cnt_q + release_cnt;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q     <= '0;
       free_cnt_q <= CntW'(NumTrk);
     end else begin
       used_q     <= used_d;
-      free_cnt_q <= free_cnt_q - CntW'(grant) + release_cnt;
+      free_cnt_q <= grant ? free_cnt_left - 1'b1 : free_cnt_left;
     end
   end
 
@@ -140,7 +171,6 @@ module svr_hif_pool
   localparam int unsigned StepW = 3;
   localparam int unsigned SumW = CntW + PartW + 1;
 
-  logic [NumPart-1:0][FreePorts:0] part_frees;
   logic [NumPart-1:0][StepW-1:0] delta_d;
   logic [NumPart-1:0][StepW-1:0] delta_q;
   logic [SumW-1:0] delta_sum_d;
@@ -154,40 +184,32 @@ module svr_hif_pool
     end
   end
 
-  always_comb begin
-    for (int unsigned p = 0; p < NumPart; p++) begin
-      part_frees[p] = '0;
-      for (int unsigned f = 0; f < FreePorts; f++) begin
-        part_frees[p] = part_frees[p] + (FreePorts + 1)'(free_valid_i[f]
-                                                          && owner_q[free_idx_i[f]] == PartW'(p));
-      end
-    end
-  end
-
   // Net step c = grant - releases. A step of +1 lowers a deficit while the
   // count is below the minimum, and a step of -j raises it once for each
   // i <= j with the count below the minimum plus i.
   logic [NumPart-1:0][FreePorts:0] below;
+  logic [1:0][NumPart-1:0][StepW-1:0] delta_by_take;
 
   always_comb begin
     for (int unsigned p = 0; p < NumPart; p++) begin
-      logic take;
       logic [FreePorts:0] drop;
       for (int unsigned i = 0; i <= FreePorts; i++) begin
         below[p][i] = (CntW + 1)'(used_q[p]) < (CntW + 1)'(part_min_i[p]) + (CntW + 1)'(i);
       end
-      take = grant && req_part_i == PartW'(p);
-      drop = part_frees[p] - (FreePorts + 1)'(take);
-      delta_d[p] = '0;
-      if (take && part_frees[p] == '0) begin
-        delta_d[p] = below[p][0] ? '1 : '0;
-      end else begin
-        for (int unsigned i = 1; i <= FreePorts; i++) begin
-          if (drop >= (FreePorts + 1)'(i) && below[p][i]) begin
-            delta_d[p] = delta_d[p] + 1'b1;
+      for (int unsigned g = 0; g < 2; g++) begin
+        drop = part_frees[p] - (FreePorts + 1)'(g);
+        delta_by_take[g][p] = '0;
+        if (g == 1 && part_frees[p] == '0) begin
+          delta_by_take[g][p] = below[p][0] ? '1 : '0;
+        end else begin
+          for (int unsigned i = 1; i <= FreePorts; i++) begin
+            if (drop >= (FreePorts + 1)'(i) && below[p][i]) begin
+              delta_by_take[g][p] = delta_by_take[g][p] + 1'b1;
+            end
           end
         end
       end
+      delta_d[p] = delta_by_take[take[p]][p];
     end
   end
 
@@ -197,28 +219,33 @@ module svr_hif_pool
   // also granted, and a grant alone counts at step 0.
   localparam int unsigned RankW = $clog2(FreePorts + 1);
 
+  logic [1:0][SumW-1:0] delta_sum_by_grant;
+
   always_comb begin
     logic [PartW-1:0] owner;
     logic [RankW-1:0] rank;
-    delta_sum_d = '0;
-    if (grant && part_frees[req_part_i] == '0 && below[req_part_i][0]) begin
-      delta_sum_d = '1;
-    end
-    for (int unsigned f = 0; f < FreePorts; f++) begin
-      owner = owner_q[free_idx_i[f]];
-      rank  = RankW'(1);
-      for (int unsigned g = 0; g < f; g++) begin
-        if (free_valid_i[g] && owner_q[free_idx_i[g]] == owner) begin
-          rank = rank + 1'b1;
+    for (int unsigned g = 0; g < 2; g++) begin
+      delta_sum_by_grant[g] = '0;
+      if (g == 1 && part_frees[req_part_i] == '0 && below[req_part_i][0]) begin
+        delta_sum_by_grant[g] = '1;
+      end
+      for (int unsigned f = 0; f < FreePorts; f++) begin
+        owner = owner_q[free_idx_i[f]];
+        rank  = RankW'(1);
+        for (int unsigned h = 0; h < f; h++) begin
+          if (free_valid_i[h] && owner_q[free_idx_i[h]] == owner) begin
+            rank = rank + 1'b1;
+          end
+        end
+        if (g == 1 && req_part_i == owner) begin
+          rank = rank - 1'b1;
+        end
+        if (free_valid_i[f] && rank != '0 && below[owner][rank]) begin
+          delta_sum_by_grant[g] = delta_sum_by_grant[g] + 1'b1;
         end
       end
-      if (grant && req_part_i == owner) begin
-        rank = rank - 1'b1;
-      end
-      if (free_valid_i[f] && rank != '0 && below[owner][rank]) begin
-        delta_sum_d = delta_sum_d + 1'b1;
-      end
     end
+    delta_sum_d = delta_sum_by_grant[grant];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -238,20 +265,26 @@ module svr_hif_pool
   // ==========================================================================
   // Grant
   // ==========================================================================
-  assign head_used = used_q[req_part_i];
-  assign under_min = head_used < part_min_i[req_part_i];
-  assign others_now = $signed(
-      SumW'(others_q[req_part_i])
-  ) + $signed(
-      delta_sum_q
-  ) - $signed(
-      SumW'($signed(delta_q[req_part_i]))
-  );
-  assign above_reserve = $signed(SumW'(free_cnt_q)) > others_now;
+  // The check is made for every partition from registered state, and the
+  // head request's partition picks its result.
+  logic [NumPart-1:0][SumW-1:0] others_part;
+  logic [NumPart-1:0] part_ok;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the checker
+  logic signed [SumW-1:0] others_now;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign grant_ok_o  = cand_valid_q && (head_used < part_max_i[req_part_i])
-                    && (under_min || above_reserve);
+  always_comb begin
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      others_part[p] = $signed(SumW'(others_q[p])) + $signed(delta_sum_q) -
+          $signed(SumW'($signed(delta_q[p])));
+      part_ok[p] = (used_q[p] < part_max_i[p]) &&
+          ((used_q[p] < part_min_i[p]) || ($signed(SumW'(free_cnt_q)) > $signed(others_part[p])));
+    end
+  end
+
+  assign others_now  = others_part[req_part_i];
+  assign grant_ok_o  = cand_valid_q && part_ok[req_part_i];
   assign grant_idx_o = cand_idx_q;
-  assign grant = alloc_i && grant_ok_o;
+  assign grant       = alloc_i && grant_ok_o;
 
 endmodule

@@ -72,12 +72,14 @@ module svr_hif_rdy
   // A tracker that links with nothing to wait for is offered to the
   // dispatcher in its first clear cycle when its partition's list is empty.
   // It is kept out of the push pick in that cycle and pushed a cycle later
-  // if it was not taken.
+  // if it was not taken. It is kept out even when its list is not empty,
+  // which keeps the list state off the push pick's request path.
   localparam int unsigned FreshStages = 3;
 
   logic [FreshStages-1:0] age_valid_q;
   logic [FreshStages-1:0][IdxW-1:0] age_idx_q;
   logic [FreshStages-1:0][PartW-1:0] age_part_q;
+  logic fast_fresh;
   logic fast_valid;
   logic [IdxW-1:0] fast_idx;
   logic [PartW-1:0] fast_part;
@@ -98,14 +100,15 @@ module svr_hif_rdy
 
   assign fast_idx   = age_idx_q[FreshStages-1];
   assign fast_part  = age_part_q[FreshStages-1];
-  assign fast_valid = age_valid_q[FreshStages-1] && fresh_i && !nonempty_q[fast_part];
+  assign fast_fresh = age_valid_q[FreshStages-1] && fresh_i;
+  assign fast_valid = fast_fresh && !nonempty_q[fast_part];
 
   logic [NumTrk-1:0] fast_sel;
 
   svr_hif_dec #(
       .N(NumTrk)
   ) u_fast_dec (
-      .valid_i(fast_valid),
+      .valid_i(fast_fresh),
       .idx_i  (fast_idx),
       .sel_o  (fast_sel)
   );

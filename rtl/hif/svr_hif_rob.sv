@@ -138,9 +138,6 @@ module svr_hif_rob
     end
   end
 
-  assign free_valid_o = pop;
-  assign free_idx_o   = pick_idx;
-
   // ==========================================================================
   // Reorder buffer
   // ==========================================================================
@@ -180,6 +177,12 @@ module svr_hif_rob
       out_resp_q <= resp_q[pick_idx];
     end
   end
+
+  // A tracker is released when its beat is taken on R, not when it enters
+  // the output register, because a stalled beat reads the RAM again and a
+  // reallocated tracker could overwrite its word meanwhile.
+  assign free_valid_o = out_valid_q && r_ready_i;
+  assign free_idx_o   = out_idx_q;
 
   // Error lines carry zeros rather than a previous owner's data
   assign r_valid_o = out_valid_q;

@@ -133,18 +133,25 @@ with ideal inputs. The following table gives the unit runs made since.
 | `svr_mdc`, capacity refusal compared by page | 179,328 | +340.0 ps (engine stage input to the ring append output), +638.1 ps register to register, +693.0 ps from the capacity page input | `make synth-unit UNIT=mdc` |
 | `svr_msch`, launch seen by the E2 hazard check | 326,321 | -1,692.4 ps (aged read through the launch choice and E2 into a write's forward count) | `make synth-unit UNIT=msch` |
 | `svr_msch`, launch off E2, forward counts registered | 344,980 | -296.9 ps (E2 read lane through the write launch into the read aged-entry FIFO) | `make synth-unit UNIT=msch` |
+| `svr_hif`, before the admission and credit rework | 258,300 | -852.7 ps (partition limit through write admission into the write pool's counts) | `make synth-unit UNIT=hif` |
+| `svr_hif`, admission and credits prepared ahead of the grant | 266,981 | +55.0 ps (write head's class through the dispatch grant into the read list's head) | `make synth-unit UNIT=hif` |
 
-The scheduler's select registers the first two eligible entries in stage 1,
-so the launch path holds no search, and the run length is computed beside
-the launch choice. The scheduler rows were run with `NUM_CORES=2
-SYNTH_HIERARCHICAL=1`. In the second, the enqueue stage E2 no longer sees
-the launch of its own cycle, forward counts and urgent marks reach the
-write entries a cycle after E2, and bank and row of every candidate source
-are read beside the launch choice. Its setup TNS fell from -7,413,634 ps to
--188,001 ps. The remaining paths run through the E2 hazard logic of one
-cycle (the newest-write lookup into the merge decision) and through the
-launch into the aged-entry FIFOs. The host port's -15,392 ps path was
-reworked before this table and is not measured since either.
+The unit runs of `svr_ldec`, `svr_mdc`, `svr_msch` and `svr_hif` were made
+with `NUM_CORES=2 SYNTH_HIERARCHICAL=1`. The scheduler's select registers
+the first two eligible entries in stage 1, so the launch path holds no
+search, and the run length is computed beside the launch choice. In its
+second run, the enqueue stage E2 no longer sees the launch of its own
+cycle, forward counts and urgent marks reach the write entries a cycle
+after E2, and bank and row of every candidate source are read beside the
+launch choice. Its setup TNS fell from -7,413,634 ps to -188,001 ps. The
+remaining paths run through the E2 hazard logic of one cycle (the
+newest-write lookup into the merge decision) and through the launch into
+the aged-entry FIFOs. Between the two host-port runs, the host port came to
+register the partition limits, check tracker admission for every partition
+from registered counts, hold the credits of writes in its dispatch pipeline
+in the credit counts, and look up the state of each partition's head
+trackers ahead of the grant. The 64 x 64 age matrix of its frame wait has
++603.6 ps there.
 
 The design is far past 40,000 cells, so `make pnr` takes it unit by unit at
 full size from one configuration and one constraint file (`syn/config.mk`,
@@ -234,13 +241,11 @@ reason where it is known.
   The gate-level test of the synthesized netlist is not run.
 - Read latency in a bypass region is 115 cycles at 80 cycles downstream,
   against about 95 in the plan's budget. The throughput target is met.
-- Unit sizes: `svr_hif` synthesized to 238,315 cells in the flow before
-  this release's changes (246,665 before that). Its fetch stage now reads
-  each tracker's line and region from RAM wrappers instead of 128-way and
-  64-way muxes over the hazard table, but no flow synthesis of the unit
-  finished afterwards, so no new count is given. The hazard table's 384
-  42-bit comparators still dominate; comparing a short line signature
-  there, with the full line in RAM, is not done.
+- Unit sizes: `svr_hif` synthesizes to 266,981 cells in the unit flow
+  (238,315 in the design run of the table above). The hazard table's 384
+  42-bit comparators still dominate, with about a third of the cells;
+  comparing a short line signature there, with the full line in RAM, is
+  not done.
   `svr_msch` was 215,216 cells; its select no longer keeps 560 stage-1
   flops per queue, its age heads are looked up within each client's range
   and small lanes keep a read address instead of the line, but no unit
