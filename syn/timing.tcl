@@ -9,3 +9,29 @@ report_checks -path_delay max -group_path_count 5 -format end
 report_checks -path_delay max -fields {fanout} -digits 1
 report_worst_slack -max -digits 1
 report_tns -digits 1
+
+# ============================================================================
+# Worst setup slack per unit
+# ============================================================================
+# Paths from the reset synchronizer are left out here, because its net is
+# unbuffered before clock tree synthesis and reaches every flop of the design.
+set rst_flops [get_cells -quiet u_rst_sync*]
+if {[llength $rst_flops] > 0} {
+  set_false_path -from $rst_flops
+}
+set unit_worst [dict create]
+foreach path [find_timing_paths -path_delay max -group_path_count 100000 -endpoint_path_count 1] {
+  set endpoint [get_full_name [get_property $path endpoint]]
+  set unit [lindex [split $endpoint "/"] 0]
+  if {![string match "u_*" $unit]} { set unit "(top)" }
+  set slack [get_property $path slack]
+  if {![dict exists $unit_worst $unit] || $slack < [lindex [dict get $unit_worst $unit] 0]} {
+    set start [get_full_name [get_property $path startpoint]]
+    dict set unit_worst $unit [list $slack $start $endpoint]
+  }
+}
+puts "unit worst setup slack (ps), reset synchronizer excluded"
+foreach unit [lsort [dict keys $unit_worst]] {
+  lassign [dict get $unit_worst $unit] slack start endpoint
+  puts [format "unit %-10s %10.1f  %s -> %s" $unit $slack $start $endpoint]
+}

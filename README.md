@@ -109,16 +109,32 @@ compressor's worst path there is -1,045 ps, where `make pnr` routed it with
 | Design | Cells | Area (um2) | Worst setup slack, clock group | Worst path | Measured by |
 |---|---|---|---|---|---|
 | bypass and compress in place, before the tiered units | 661,240 | 134,723 | -15,392 ps | read completion into the host port's region-busy count (reworked since) | `make synth` |
-| every unit wired in | not finished | \- | \- | \- | `make synth` |
+| every unit wired in, before the timing changes of the unit table below | 1,469,714 | 251,759 | -1,690.9 ps (`svr_msch`) | scheduler aged read through the launch into a write's forward count, since reworked | `make synth` |
 
-The asynchronous group of the first run shows the unbuffered reset net
-(fanout 42,669) at -256,777 ps; the reset tree is built at clock tree
-synthesis, so that figure is no path of the RTL. Per unit, the worst setup
-slack of that run was -15,392 ps in `svr_hif`, -2,062 ps in `svr_msch`,
--1,045 ps in `svr_lcmp`, -931 ps in `svr_ldec` and -567 ps in `svr_csr`;
-`svr_mdc` met the clock. The run of the integrated design was still in
-ABC's technology mapping after more than three hours on a machine shared
-with the test builds, so it gives no figure.
+The asynchronous group of each run shows the unbuffered reset net (fanout
+42,669 in the first run, 78,868 in the second) at -256,777 ps and
+-475,523 ps; the reset tree is built at clock tree synthesis, so that
+figure is no path of the RTL. Per unit, the worst setup slack of the first
+run was -15,392 ps in `svr_hif`, -2,062 ps in `svr_msch`, -1,045 ps in
+`svr_lcmp`, -931 ps in `svr_ldec` and -567 ps in `svr_csr`; `svr_mdc` met
+the clock. `make synth` now also lists the worst setup slack per unit by
+endpoint with the reset synchronizer's paths left out. The second run,
+made with `NUM_CORES=2 SYNTH_HIERARCHICAL=1` in four hours beside the test
+builds, gave the following figures by endpoint unit.
+
+| Endpoint unit | Worst setup slack | Path |
+|---|---|---|
+| `svr_msch` | -1,690.9 ps | aged read through the launch into a write's forward count (reworked since, unit run -296.9 ps) |
+| `svr_alloc` | -1,001.9 ps | descriptor cache modify slot (`m_match_q`) through the frame take into the frame stack's lost count |
+| `svr_tier` | -771.4 ps | descriptor cache modify slot (`m_match_q`) through the ring append into the ring count |
+| `svr_hif` | -641.9 ps | write admission into the write pool's count (reworked since, unit run +55.0 ps) |
+| `svr_ldec` | -333.1 ps | read return register into the assembly buffer's read enable (reworked since, unit run +704.1 ps) |
+| `svr_mdc` | +219.7 ps | operation register into the MSHR tail |
+| `svr_rpk`, `svr_csr`, `svr_lcmp`, `svr_qos` | +289.3 ps to +1,007.7 ps | \- |
+
+The `svr_alloc` and `svr_tier` paths cross from the descriptor cache's
+modify slot into another unit with no register between, which no unit run
+can show.
 
 `make synth-unit UNIT=<unit>` runs the same synthesis and timing on one unit
 with ideal inputs. The following table gives the unit runs made since.
