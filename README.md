@@ -262,11 +262,41 @@ reason where it is known.
   42-bit comparators still dominate, with about a third of the cells;
   comparing a short line signature there, with the full line in RAM, is
   not done.
-  `svr_msch` was 215,216 cells; its select no longer keeps 560 stage-1
-  flops per queue, its age heads are looked up within each client's range
-  and small lanes keep a read address instead of the line, but no unit
-  synthesis finished afterwards, so no new count is given. Neither unit is
-  shrunk to what its storage explains.
+  `svr_msch` synthesizes to 344,980 cells in the unit flow, of which about
+  20,000 read bank and row of every candidate source beside the launch
+  choice. Neither unit is shrunk to what its storage explains.
+- Setup timing misses at 2,222 ps: `svr_msch` by 296.9 ps in its unit run
+  (the newest-write lookup of E2 into the merge decision, and the launch
+  into the aged-entry FIFOs), and in the design run the descriptor cache's
+  modify slot reaches the allocator's frame stack (-1,001.9 ps) and the
+  sweep ring's count (-771.4 ps) with no register between the units. The
+  design run was not repeated after this release's timing changes.
+- The decompressor's flop-to-macro write paths still meet the macros'
+  later clock pins after clock tree synthesis and will need hold buffers
+  unless the macro clocks are balanced with the flops; its write
+  completion (`ldec_hif_wr_valid_o`) still depends on the scheduler's
+  ready with no flop between. Its skid register behind issue adds about
+  1,400 flops.
+- Chunk k of a page comes from half k mod 2, so under growth half 0
+  empties first, and demotions and repacks are then refused for capacity
+  while half 1 still holds chunks; the rebalancer also moves shared entries
+  from half 0 first. A partition at or above its reservation may take a
+  surplus own entry of the requested half that the rebalancer has not moved
+  out yet; no directed test aims at that case, which only the assertion
+  `a_surplus_take` guards.
+- First writes parked for a frame are ordered within their partition only.
+  A partition that grows from the shared list can take a freed shared frame
+  ahead of an older parked write of another partition. A turn order across
+  such partitions was built and passed its unit and top-level tests, but
+  did not change the failure of `tb_tier_random`, so it is not in this
+  release.
+- The capacity refusal of a repack names one page per partition. A
+  capacity abort of another page of the partition replaces it, and any
+  commit of the partition clears it, after which the refused page's next
+  write asks for a repack again.
+- The scheduler gives up a host-write merge when a higher lane of the same
+  cycle holds the same line, and an urgent mark reaches its write a cycle
+  after E2.
 - Files over the style's size of about 600 lines of logic (lines that are
   neither blank nor comment): `svr_mdc.sv` (725, most of them the port maps
   of its five stages), `svr_alloc_pool.sv` (669) and `svr_copy.sv` (608)
