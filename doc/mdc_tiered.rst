@@ -145,15 +145,19 @@ Each engine has a two-entry queue. A copy read of the page pinned by the
 engine's own lock always hits, so it leaves the queue when issued and the
 queue passes one copy read per cycle. Every other operation stays at the
 head until the hit stage has passed it, and is issued again when it found
-no MSHR, wait-queue entry or way. A miss takes an MSHR, uncharged, and the
-operation waits in its queue like a host operation. Engine operations are
-never NACKed. Issue alternates between the host stream and the other
-sources (the two engines and the internal operations, in turn), so the host
-stream keeps one operation per cycle while no other source has work.
+no MSHR, wait-queue entry or way. A lock replayed from a wait queue ahead
+of other operations pins a way that is still pending, where a copy read
+would need a wait-queue entry. Copy reads then stay at the head like other
+operations until the hit stage clears the pending bit of the pinned way. A
+miss takes an MSHR, uncharged, and the operation waits in its queue like a
+host operation. Engine operations are never NACKed. Issue alternates
+between the host stream and the other sources (the two engines and the
+internal operations, in turn), so the host stream keeps one operation per
+cycle while no other source has work.
 
-Each engine has one lock slot with a pin (way and descriptor line), a lock
-bit, a hold bit, a 64-bit dirty vector, a failed-commit count and a
-poisoned-during-move bit. The pin is set when the lock passes the hit
+Each engine has one lock slot with a pin (way, descriptor line and pending
+bit), a lock bit, a hold bit, a 64-bit dirty vector, a failed-commit count
+and a poisoned-during-move bit. The pin is set when the lock passes the hit
 stage, so the way is never chosen as a victim, never invalidated by a walk
 and makes a page clear wait from that cycle on. The rest is set in the
 modify slot. The following table gives each operation's effect.

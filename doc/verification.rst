@@ -410,6 +410,8 @@ Cover point              Case                                         Hit by
 ``c_victim_blocked``     no way of a set can be replaced              ``mdc_clear_traffic``,
                                                                       ``tb_evict``
 ``c_mshr_all_busy``      every MSHR is in use                         ``mdc_random``
+``c_copy_pin_pending``   a copy read waits for its pinned way to      ``mdc_tier_copy_pend``
+                         settle behind a replayed lock
 ``c_forced_look_up``     a sweep look-up is forced                    ``tier_force_lap``
 ``c_force_and_promote``  a forced sweep meets a promotion request     hole
 ``c_demote_start``       the sweep starts a demotion                  ``tier_age_demote``

@@ -980,6 +980,7 @@
   `SVR_MDC_TEST("mdc_tier_age",           test_tier_age())
   `SVR_MDC_TEST("mdc_tier_hot",           test_tier_hot())
   `SVR_MDC_TEST("mdc_tier_pipe_stall",    test_tier_pipe_stall())
+  `SVR_MDC_TEST("mdc_tier_copy_pend",     test_tier_copy_pend())
   `SVR_MDC_TEST("mdc_poison_fetch_fail",  test_poison_fetch_fail())
   `SVR_MDC_TEST("mdc_clear_pinned",       test_clear_pinned())
   `SVR_MDC_TEST("mdc_wb_err_turns",       test_wb_err_turns())

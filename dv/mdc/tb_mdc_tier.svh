@@ -1186,3 +1186,118 @@
     clear_page(line_of(9, 0));
     repeat (300) @(posedge clk);
   endtask
+
+  // ==========================================================================
+  // Copy reads behind a lock replayed from a full wait queue
+  // ==========================================================================
+  // The lock misses and replays ahead of host reads that keep the wait queue
+  // of its descriptor full, so its pinned way is still pending when the copy
+  // reads arrive. Every copy read must still be answered exactly once.
+  bit          flood_on;
+  int          flood_sent[$];
+  int unsigned copy_pend_seen;
+  int unsigned copy_full_seen;
+
+  always @(posedge clk) begin
+    if (flood_on && u_dut.s2_valid_q && u_dut.s2_req_q.kind == svr_mdc_pkg::KindEng &&
+        !u_dut.s2_req_q.replay && u_dut.lop.op == LopCopyRd && u_dut.hit && u_dut.hit_pend) begin
+      copy_pend_seen++;
+      if (u_dut.u_hit.queue_full) copy_full_seen++;
+    end
+  end
+
+  task automatic test_tier_copy_pend();
+    logic [MemLineW-1:0] pa;
+    svr_ersp_t           r;
+    svr_mop_t            m;
+    t_exp_t              x;
+    bit                  seen[int];
+    int unsigned         start;
+    int unsigned         answered;
+    t_setup();
+    lat_min        = 40;
+    lat_max        = 40;
+    copy_pend_seen = 0;
+    copy_full_seen = 0;
+    pa = t_line(90);
+    t_preset(pa, t_uncomp(4, 40));
+    eng_rsp_q.delete();
+    eng_mop_q.delete();
+    flood_sent.delete();
+
+    // lock misses, then host reads queue up behind it
+    eng_drv_q[0].push_back(t_eop(LopLock, 0, pa, 4));
+    flood_on = 1'b1;
+    fork
+      for (int i = 0; i < 120 && flood_on; i++) begin
+        svr_cop_t c;
+        c = t_op(LopRead, t_line(90), i % PageLines, 0, 4);
+        flood_sent.push_back(int'(c.lop.trk));
+        send(c);
+        @(posedge clk);
+      end
+    join_none
+
+    start = cycle;
+    while (eng_rsp_q.size() == 0) begin
+      @(posedge clk);
+      if (cycle - start > 2000) fail("lock: no response");
+    end
+    r = eng_rsp_q.pop_front();
+    t_expect_status(r, EngOk, "lock behind a full wait queue");
+
+    // Copy reads go one at a time, each shifted a cycle further against the
+    // replay rhythm, so that some find the queue refilled by a host read.
+    for (int i = 0; i < 12; i++) begin
+      eng_drv_q[0].push_back(t_eop(LopCopyRd, 0, pa, 4, i));
+      do @(posedge clk); while (eng_drv_q[0].size() != 0 || u_dut.eng_want[0]);
+      repeat (i % 3) @(posedge clk);
+    end
+    start = cycle;
+    while (eng_mop_q.size() < 12) begin
+      @(posedge clk);
+      if (cycle - start > 3000) fail($sformatf("copy reads: %0d of 12 answered", eng_mop_q.size()));
+    end
+    repeat (50) @(posedge clk);
+    if (eng_mop_q.size() != 12) fail("copy read answered twice");
+    foreach (eng_mop_q[i]) begin
+      m = eng_mop_q[i];
+      if (m.lop.op != LopCopyRd || m.lop.desc_line != pa || seen.exists(int'(m.lop.line)))
+        fail("copy read: operation fields");
+      seen[int'(m.lop.line)] = 1'b1;
+      x = t_model(t_op(LopRead, pa, m.lop.line, 0, 4), tm[pa], 1, 0);
+      if (m.place != x.place || m.resp != x.resp || m.cls != x.cls) fail("copy read: placement");
+    end
+    flood_on = 1'b0;
+    if (copy_full_seen == 0) fail("setup: no copy read met the pending way with its queue full");
+
+    t_eng(0, t_eop(LopAbort, 0, pa, 4), r);
+    t_expect_status(r, EngOk, "abort");
+
+    // every host read is placed or refused for its full queue
+    start = cycle;
+    while (ops.size() > 0 || drv_q.size() > 0) begin
+      @(posedge clk);
+      if (cycle - start > 3000) fail("host reads not answered");
+    end
+    answered = 0;
+    foreach (flood_sent[i]) begin
+      int t;
+      t = flood_sent[i];
+      if (t_mop.exists(t)) begin
+        m = t_mop[t];
+        x = t_model(t_op(LopRead, pa, m.lop.line, 0, 4), tm[pa], 0, 0);
+        if (m.place != x.place || m.resp != x.resp || m.cls != x.cls) fail("host read: placement");
+        answered++;
+      end else if (t_nack.exists(t)) begin
+        if (t_nack[t].cause != NackMshr) fail("host read: NACK cause");
+      end else begin
+        fail("host read neither placed nor refused");
+      end
+      t_mop.delete(t);
+      t_nack.delete(t);
+    end
+    if (answered == 0) fail("no host read was placed");
+    $display("copy reads met the pending way %0d times, %0d with the queue full", copy_pend_seen,
+             copy_full_seen);
+  endtask

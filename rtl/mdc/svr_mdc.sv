@@ -244,6 +244,10 @@ module svr_mdc
   logic                                           pin_set;
   logic       [     NumEng-1:0]                   pin_valid;
   logic       [     NumEng-1:0][     MdcIdxW-1:0] pin_idx;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the checker
+  logic       [     NumEng-1:0]                   pin_pend;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           settle;
   logic                                           lk_locked;
   logic                                           lk_hold;
   logic                                           lk_rsp_valid;
@@ -661,6 +665,7 @@ module svr_mdc
   // Engine operations and lock slots
   // ==========================================================================
   assign m_eng = m_req_q.kind == KindEng;
+  assign settle = t_upd && t_clr_pend;
 
   svr_mdc_lock u_lock (
       .clk_i          (clk_i),
@@ -681,8 +686,12 @@ module svr_mdc
       .pin_eng_i      (s2_req_q.eng),
       .pin_idx_i      (act.idx),
       .pin_line_i     (lop.desc_line),
+      .pin_pend_i     (way_pend[t_way] && !settle),
+      .settle_i       (settle),
+      .settle_idx_i   ({set, t_way}),
       .pin_valid_o    (pin_valid),
       .pin_idx_o      (pin_idx),
+      .pin_pend_o     (pin_pend),
       .m_valid_i      (m_valid_q),
       .m_eng_i        (m_eng),
       .m_req_i        (m_req_q),

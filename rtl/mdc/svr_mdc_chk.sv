@@ -35,6 +35,10 @@ module svr_mdc_chk
     input logic       [   NumMshr-1:0]              mshr_valid,
     input logic       [   NumMshr-1:0][MdcIdxW-1:0] mshr_idx,
     input logic       [   MdcWays-1:0]              lock_pin,
+    input logic       [    NumEng-1:0]              pin_valid,
+    input logic       [    NumEng-1:0][MdcIdxW-1:0] pin_idx,
+    input logic       [    NumEng-1:0]              pin_pend,
+    input logic       [   MdcSetW-1:0]              set,
     input logic                                     free_push,
     input logic                                     free_in_ready,
     input logic                                     mdc_alloc_free_valid_o,
@@ -69,6 +73,7 @@ module svr_mdc_chk
 );
 
   logic mshr_dup;
+  logic pin_unsettled;
 
   always_comb begin
     mshr_dup = 1'b0;
@@ -77,6 +82,16 @@ module svr_mdc_chk
         if (mshr_valid[a] && mshr_valid[b] && mshr_idx[a] == mshr_idx[b]) begin
           mshr_dup = 1'b1;
         end
+      end
+    end
+  end
+
+  always_comb begin
+    pin_unsettled = 1'b0;
+    for (int unsigned g = 0; g < NumEng; g++) begin
+      if (pin_valid[g] && !pin_pend[g] && pin_idx[g][MdcIdxW-1:MdcWayW] == set &&
+          way_pend[pin_idx[g][MdcWayW-1:0]]) begin
+        pin_unsettled = 1'b1;
       end
     end
   end
@@ -144,6 +159,11 @@ module svr_mdc_chk
     s2_valid_q && s2_req_q.kind == KindEng && !s2_req_q.block && !s2_req_q.replay |->
       !(eng_res_valid && eng_res_retry))
   else $fatal(1, "%m: a_copy_no_retry");
+
+  // A pinned way is pending only while its lock slot says so
+  a_pin_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q |-> !pin_unsettled)
+  else $fatal(1, "%m: a_pin_settled");
 
   // ==========================================================================
   // Tiered-mode requests
@@ -246,6 +266,12 @@ module svr_mdc_chk
 
   c_mshr_all_busy :
   cover property (@(posedge clk_i) disable iff (!rst_ni) mshr_valid == '1);
+
+  // a copy read held at its queue head while the pinned way still fills
+  c_copy_pin_pending :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_valid_q && s2_req_q.kind == KindEng && s2_req_q.cop.lop.op == LopCopyRd &&
+      pin_pend[s2_req_q.eng]);
 
   // ==========================================================================
   // Capacity refusal of a repack page

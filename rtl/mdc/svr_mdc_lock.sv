@@ -30,8 +30,12 @@ module svr_mdc_lock
     input  logic [  EngW-1:0]                 pin_eng_i,
     input  logic [ MdcIdxW-1:0]               pin_idx_i,
     input  logic [MemLineW-1:0]               pin_line_i,
+    input  logic                              pin_pend_i,
+    input  logic                              settle_i,
+    input  logic [ MdcIdxW-1:0]               settle_idx_i,
     output logic [  NumEng-1:0]               pin_valid_o,
     output logic [  NumEng-1:0][MdcIdxW-1:0] pin_idx_o,
+    output logic [  NumEng-1:0]               pin_pend_o,
 
     // modify slot
     input  logic                  m_valid_i,
@@ -76,6 +80,7 @@ module svr_mdc_lock
 
   // lock slots
   logic     [NumEng-1:0]                   pin_valid_q;
+  logic     [NumEng-1:0]                   pin_pend_q;
   logic     [NumEng-1:0][   MdcIdxW-1:0] pin_idx_q;
   logic     [NumEng-1:0][  MemLineW-1:0] pin_line_q;
   logic     [NumEng-1:0]                   lock_valid_q;
@@ -116,8 +121,11 @@ module svr_mdc_lock
 
     // A copy read of the engine's own pinned page always hits, so it leaves
     // the queue at issue. Every other operation may be retried and stays at
-    // the head until the hit stage has passed it.
-    assign blocking[g] = !(head[g].op == LopCopyRd && pin_valid_q[g] &&
+    // the head until the hit stage has passed it. A lock replayed ahead of
+    // other waiting requests pins a way that is still pending, and a copy
+    // read stays blocking until that way settles, because it would meet the
+    // wait queue there and could be refused when the queue is full.
+    assign blocking[g] = !(head[g].op == LopCopyRd && pin_valid_q[g] && !pin_pend_q[g] &&
                            pin_line_q[g] == head[g].desc_line);
     assign want_o[g]   = head_valid[g] && !flight_q[g];
     assign frees_o[g]  = head[g].op == LopAge;
@@ -195,6 +203,7 @@ module svr_mdc_lock
 
   assign pin_valid_o = pin_valid_q;
   assign pin_idx_o   = pin_idx_q;
+  assign pin_pend_o  = pin_pend_q;
 
   typedef enum logic [1:0] {
     SlotKeep    = 2'd0,
@@ -314,6 +323,7 @@ module svr_mdc_lock
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pin_valid_q  <= '0;
+      pin_pend_q   <= '0;
       lock_valid_q <= '0;
       hold_q       <= '0;
       poisoned_q   <= '0;
@@ -351,15 +361,24 @@ module svr_mdc_lock
           SlotRelease, SlotFail: begin
             lock_valid_q[e] <= 1'b0;
             pin_valid_q[e]  <= 1'b0;
+            pin_pend_q[e]   <= 1'b0;
           end
           default: begin
           end
         endcase
       end
 
+      // the last waiting request settles a pending pinned way
+      for (int unsigned g = 0; g < NumEng; g++) begin
+        if (settle_i && pin_idx_q[g] == settle_idx_i) begin
+          pin_pend_q[g] <= 1'b0;
+        end
+      end
+
       // a lock pins its way as it passes the hit stage
       if (pin_set_i) begin
         pin_valid_q[pin_eng_i] <= 1'b1;
+        pin_pend_q[pin_eng_i]  <= pin_pend_i;
       end
     end
   end

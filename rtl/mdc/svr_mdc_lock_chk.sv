@@ -14,6 +14,7 @@ module svr_mdc_lock_chk
     input logic      [NumEng-1:0]              take_i,
     input logic      [NumEng-1:0]              want_o,
     input logic      [NumEng-1:0]              pin_valid_q,
+    input logic      [NumEng-1:0]              pin_pend_q,
     input logic      [NumEng-1:0][MdcIdxW-1:0] pin_idx_q,
     input logic      [NumEng-1:0]              lock_valid_q,
     input logic                                rsp_valid_o,
@@ -39,6 +40,11 @@ module svr_mdc_lock_chk
   a_lock_pinned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (lock_valid_q & ~pin_valid_q) == '0)
   else $fatal(1, "%m: a_lock_pinned");
+
+  // A way is marked pending only while it is pinned
+  a_pend_pinned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pin_pend_q & ~pin_valid_q) == '0)
+  else $fatal(1, "%m: a_pend_pinned");
 
   // Two engines never hold one page
   a_lock_exclusive :
