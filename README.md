@@ -197,7 +197,7 @@ reason where it is known.
     partition. Frames were spread evenly over the partitions in the trace,
     and promotions no longer take frames while writes of their owner are
     parked, which moved the first overdue write from cycle 29,696 to
-    62,464. The cause is not fully isolated.
+    75,776. The cause is not fully isolated.
   - `tb_gap_tier_mix`: writes to pages with earlier host writes stay open
     about 26,800 cycles, past the completion bound, while frames are
     pushed, pages cleared and quotas changed; with `+no_bound` every write
