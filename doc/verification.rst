@@ -130,7 +130,9 @@ ASAP7 macro models            simulation models of the PDK's macros, which the
 
 ``make coverage JOBS=2`` was run on every test of ``make test`` that runs a
 Verilated model, 155 unit tests and 59 top-level tests, on their fixed
-seeds. 211 passed and three failed, each listed in ``dv/known_failures.txt``
+seeds, before the last changes of this release to the allocator, the
+decompressor, the scheduler, the host port and the descriptor cache and
+before their new tests. 211 passed and three failed, each listed in ``dv/known_failures.txt``
 (``tb_tier_random``, ``tb_qos_isolation``, ``tb_tier_latency``), and the data
 of those three is counted. The following table gives the figures. Verilator
 places no point on a continuous assignment, so the line and branch figures
