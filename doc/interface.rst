@@ -601,9 +601,12 @@ until a move of the partition commits, after which its next write asks for
 a repack again. When the repack became a promotion that found no frame, the
 write waits under the rule of section 12.3 instead.
 
-One repack request is kept per partition, partitions are served round
-robin, and a request for a partition whose request is pending is dropped.
-A write that waits for a repack asks again when it is retried.
+One repack request is kept per partition and partitions are served round
+robin. The pages of a partition are served in circular order of region and
+page index, starting after the page last repacked for it. A request for
+another page replaces the pending request when its page comes sooner in that
+order and is dropped otherwise. A write that waits for a repack asks again
+when it is retried.
 
 12.5 Regulation
 ---------------

@@ -268,10 +268,21 @@ waiting lines. A request on ``mdc_rpk_req_*`` carries the page and the line
 of the write that needs the repack. It fills the slot of its partition when
 that slot is free, and the vector then holds its line alone. A request for
 the pending page adds its line to the vector. A request for another page of
-a partition whose slot is taken is dropped, and so is a request for the page
-under repack, together with its line. The parked write that raised a dropped
-request asks again when it is retried. The vector goes to the engine as
-``wait_lines`` of the command.
+a partition whose slot is taken replaces the pending page, with its line
+alone, when its page comes sooner after the page last issued for that
+partition, in circular order of region and page index. Otherwise it is
+dropped, and so is a request for the page under repack, together with its
+line. The parked write that raised a dropped or replaced request asks again
+when it is retried. The vector goes to the engine as ``wait_lines`` of the
+command.
+
+Every parked write is woken by each commit and abort and retries within a
+few tens of cycles, so each page with a waiting write presents a request
+while its partition's slot waits for the next issue. The page order then
+repacks a waiting page before any other page of its partition is repacked
+twice. With the slot kept first come, the write that retried first after an
+issue took it, and one page could lose at every issue while other pages of
+its partition were repacked twice.
 
 A write whose line was sized raw is written in place after the commit,
 whatever order the woken writes retry in. A repack sized from the
@@ -381,6 +392,9 @@ Test                     Checks
 ``move_rpk_wait``        lines of requests for the pending page collected and
                          sized raw, requests for another page and for the
                          running page dropped with their lines
+``move_rpk_order``       pages of one partition served in circular page
+                         order after the last issued page, a sooner page
+                         replacing the pending one
 ``move_random``          both engines, random pages, writes and latencies
 ``move_rate``            cycle bounds of 1.9, three writes in flight
 ``move_lock_refused``    lock refused, poison during a move, commit retried

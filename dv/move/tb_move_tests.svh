@@ -497,6 +497,61 @@ task automatic t_rpk_wait();
   if (rpk_issued.size() != 2) fail("request for the running page kept");
 endtask
 
+// Pages of one partition are repacked in circular page order after the
+// page last issued, and a page just repacked comes last
+task automatic t_rpk_order();
+  svr_mvdone_t d;
+  for (int page = 1700; page < 1704; page++) cmp_page_random(page, 11, 2);
+
+  // a page sooner after the last issued one displaces the pending page
+  bg_ok[1][11] = 1'b0;
+  rpk_request(1703);
+  rpk_request(1702);
+  rpk_request(1703);
+  rpk_request(1701);
+  tick(20);
+  if (!u_rpk.pend_q[11] || u_rpk.pend_pg_q[11].page != 1701) fail("sooner page not pending");
+  bg_ok[1][11] = 1'b1;
+  wait_rpk_done(d);
+  expect_status(d, MvCommitted);
+  tick(300);
+  if (rpk_issued.size() != 1 || rpk_issued[0] != 1701) fail("first repack not the soonest page");
+
+  // after 1701: 1702, then 1703, then the wrap to 1700, and 1701 itself last
+  bg_ok[1][11] = 1'b0;
+  rpk_request(1701);
+  rpk_request(1700);
+  rpk_request(1703);
+  rpk_request(1701);
+  rpk_request(1702);
+  rpk_request(1700);
+  tick(20);
+  bg_ok[1][11] = 1'b1;
+  wait_rpk_done(d);
+  expect_status(d, MvCommitted);
+  if (rpk_issued[1] != 1702) fail($sformatf("repack of %0d, expected 1702", rpk_issued[1]));
+  bg_ok[1][11] = 1'b0;
+  rpk_request(1700);
+  rpk_request(1703);
+  tick(20);
+  bg_ok[1][11] = 1'b1;
+  wait_rpk_done(d);
+  expect_status(d, MvCommitted);
+  if (rpk_issued[2] != 1703) fail($sformatf("repack of %0d, expected 1703", rpk_issued[2]));
+  bg_ok[1][11] = 1'b0;
+  rpk_request(1703);
+  rpk_request(1700);
+  rpk_request(1703);
+  tick(20);
+  bg_ok[1][11] = 1'b1;
+  wait_rpk_done(d);
+  expect_status(d, MvCommitted);
+  if (rpk_issued[3] != 1700) fail($sformatf("repack of %0d, expected 1700 after the wrap",
+                                            rpk_issued[3]));
+  tick(300);
+  if (rpk_issued.size() != 4) fail($sformatf("%0d repacks issued, expected 4", rpk_issued.size()));
+endtask
+
 // Two engines, random pages, host writes and latencies
 task automatic t_random();
   int pages[$];
@@ -668,6 +723,7 @@ end
 `SVR_MOVE_TEST("move_rpk_slots",      t_rpk_slots())
 `SVR_MOVE_TEST("move_rpk_hold",       t_rpk_hold())
 `SVR_MOVE_TEST("move_rpk_wait",       t_rpk_wait())
+`SVR_MOVE_TEST("move_rpk_order",      t_rpk_order())
 `SVR_MOVE_TEST("move_random",         t_random())
 `SVR_MOVE_TEST("move_rate",           t_rate())
 `SVR_MOVE_TEST("move_lock_refused",   t_lock_refused())

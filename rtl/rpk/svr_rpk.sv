@@ -62,6 +62,8 @@ module svr_rpk
   // ==========================================================================
   // Pending page per partition
   // ==========================================================================
+  localparam int unsigned PageKeyW = RegionW + PageIdxW;
+
   logic        [  NumPart-1:0]                pend_q;
   svr_pgref_t  [  NumPart-1:0]                pend_pg_q;
   logic        [  NumPart-1:0][PageLines-1:0] pend_lines_q;
@@ -92,10 +94,17 @@ module svr_rpk
   logic                                       req_join;
   logic        [    PartW-1:0]                req_part;
   logic        [PageLines-1:0]                req_line;
+  logic        [  NumPart-1:0][ PageKeyW-1:0] last_key_q;
+  logic        [ PageKeyW-1:0]                req_key;
+  logic        [ PageKeyW-1:0]                pend_key;
+  logic        [ PageKeyW-1:0]                last_key;
+  logic                                       req_after;
+  logic                                       pend_after;
+  logic                                       req_sooner;
 
   assign req_part = mdc_rpk_req_i.pg.part;
   assign req_line = PageLines'(1) << mdc_rpk_req_i.line;
-  assign req_take = mdc_rpk_req_valid_i && !pend_q[req_part] &&
+  assign req_take = mdc_rpk_req_valid_i && (!pend_q[req_part] || req_sooner) &&
       !(active_q && active_pg_q == mdc_rpk_req_i.pg);
 
   // A request for the pending page adds its line, so that the repack makes
@@ -131,16 +140,40 @@ module svr_rpk
   svr_region_t gnt_region;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign gnt_pg         = pend_pg_q[grant_idx];
-  assign gnt_region     = csr_rpk_region_i[gnt_pg.region];
+  assign gnt_pg = pend_pg_q[grant_idx];
+  assign gnt_region = csr_rpk_region_i[gnt_pg.region];
 
-  assign cmd_valid      = grant_valid && !active_q;
-  assign issue          = cmd_valid && cmd_ready;
-  assign cmd.kind       = MoveRepack;
-  assign cmd.hold       = hold_q[grant_idx] && (hold_pg_q[grant_idx] == gnt_pg);
-  assign cmd.pg         = gnt_pg;
-  assign cmd.desc_line  = {gnt_region.desc_base, {LineIdxW{1'b0}}} + MemLineW'(gnt_pg.page);
+  assign cmd_valid = grant_valid && !active_q;
+  assign issue = cmd_valid && cmd_ready;
+  assign cmd.kind = MoveRepack;
+  assign cmd.hold = hold_q[grant_idx] && (hold_pg_q[grant_idx] == gnt_pg);
+  assign cmd.pg = gnt_pg;
+  assign cmd.desc_line = {gnt_region.desc_base, {LineIdxW{1'b0}}} + MemLineW'(gnt_pg.page);
   assign cmd.wait_lines = pend_lines_q[grant_idx];
+
+  // ==========================================================================
+  // Page order within a partition
+  // ==========================================================================
+  // A request displaces the pending page of its partition when its page
+  // comes sooner after the page last issued there, so the pages of a
+  // partition are repacked in circular page order. Served first come, the
+  // slot went to the write that retried first after an issue, and one page
+  // could lose it every time while other pages were repacked twice.
+  assign req_key = {mdc_rpk_req_i.pg.region, mdc_rpk_req_i.pg.page};
+  assign pend_key = {pend_pg_q[req_part].region, pend_pg_q[req_part].page};
+  assign last_key = last_key_q[req_part];
+  assign req_after = req_key > last_key;
+  assign pend_after = pend_key > last_key;
+  assign req_sooner = pend_q[req_part] && !(issue && grant_idx == req_part) &&
+      ((req_after && !pend_after) || (req_after == pend_after && req_key < pend_key));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_key_q <= '0;
+    end else if (issue) begin
+      last_key_q[grant_idx] <= {gnt_pg.region, gnt_pg.page};
+    end
+  end
 
   // ==========================================================================
   // Outcome of the running repack

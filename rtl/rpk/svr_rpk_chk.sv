@@ -5,7 +5,9 @@
 /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset
 module svr_rpk_chk
   import svr_pkg::*;
-(
+#(
+    parameter int unsigned PageKeyW = RegionW + PageIdxW
+) (
     input logic                                       clk_i,
     input logic                                       rst_ni,
     input logic                                       mdc_rpk_req_valid_i,
@@ -16,6 +18,9 @@ module svr_rpk_chk
     input svr_pgref_t  [  NumPart-1:0]                pend_pg_q,
     input logic        [  NumPart-1:0][PageLines-1:0] pend_lines_q,
     input logic                                       req_take,
+    input logic                                       req_sooner,
+    input logic        [  NumPart-1:0][ PageKeyW-1:0] last_key_q,
+    input svr_pgref_t                                 gnt_pg,
     input logic                                       req_join,
     input svr_mvcmd_t                                 cmd,
     input logic                                       issue,
@@ -35,11 +40,27 @@ module svr_rpk_chk
   // ==========================================================================
   // Pending slots
   // ==========================================================================
-  // A request fills only a free slot of its own partition
+  // A request fills a free slot of its own partition, or displaces a page
+  // that comes later after the last issued one
   a_take_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_take |-> mdc_rpk_req_valid_i && !pend_q[mdc_rpk_req_i.pg.part])
+    req_take |-> mdc_rpk_req_valid_i && (!pend_q[mdc_rpk_req_i.pg.part] || req_sooner))
   else $fatal(1, "%m: a_take_free");
+
+  a_sooner_other :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_sooner |-> pend_q[mdc_rpk_req_i.pg.part] &&
+      pend_pg_q[mdc_rpk_req_i.pg.part] != mdc_rpk_req_i.pg && !req_join)
+  else $fatal(1, "%m: a_sooner_other");
+
+  // The page order restarts after the page of every issue
+  a_last_key :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |=> last_key_q[$past(
+      grant_idx
+  )] == $past(
+      {gnt_pg.region, gnt_pg.page}
+  ))
+  else $fatal(1, "%m: a_last_key");
 
   a_take_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

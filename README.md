@@ -198,12 +198,16 @@ reason where it is known.
     and promotions no longer take frames while writes of their owner are
     parked, which moved the first overdue write from cycle 29,696 to
     75,776. The cause is not fully isolated.
-  - `tb_gap_tier_mix`: writes to pages with earlier host writes stay open
-    about 26,800 cycles, past the completion bound, while frames are
-    pushed, pages cleared and quotas changed; with `+no_bound` every write
-    completes OKAY and the scoreboard and the final walk pass. Most of the
-    overdue writes of `tb_tier_random` are of this class too. The cause is
-    not isolated.
+  - `tb_gap_tier_mix`: writes to compressed pages wait for repacks past
+    the completion bound. The one repack engine runs without a break (580
+    to 760 cycles a repack) while 4 to 7 pages of each of the four
+    partitions wait, so each partition gets a repack about every 2,300
+    cycles. Pages of a partition are now repacked in circular page order,
+    which halved the longest write (82,817 to 44,467 cycles with
+    `+no_bound`, where every write completes OKAY and the scoreboard and
+    the final walk pass), but more repack throughput is needed: more copy
+    reads in flight or a second repack engine. Most of the overdue writes of
+    `tb_tier_random` are of this class too.
   - `tb_qos_isolation`: the 99th-percentile read latency of 14 of the 15
     partitions rises by 25.4% to 70.3% while partition 0 streams, against
     25%, after two attempts. The scheduler adds no queueing there. The
