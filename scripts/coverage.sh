@@ -63,7 +63,7 @@ fi
 # A failing test still writes its data and is counted. Its failure is the
 # business of make test, so it is listed here and does not fail the stage.
 export MAKEFLAGS="$base_flags JOBS=1"
-TEST_PAR_GROUPS=tb TEST_GROUPS=$(( jobs > 1 ? 2 : 1 )) TEST_GROUP_PAR=$(( jobs > 2 ? jobs - 1 : 1 )) \
+TEST_PAR_GROUPS=tb:tb-build TEST_GROUPS=$(( jobs > 1 ? 2 : 1 )) TEST_GROUP_PAR=$(( jobs > 2 ? jobs - 1 : 1 )) \
   bash scripts/run_tests.sh "${tb_tests[@]}" "${unit_tests[@]}" > "$out/tests.txt"
 tail -n 1 "$out/tests.txt"
 
