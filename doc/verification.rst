@@ -128,46 +128,38 @@ ASAP7 macro models            simulation models of the PDK's macros, which the
 2.5 Results
 -----------
 
-``make coverage JOBS=2`` was run on every test of ``make test`` that runs a
-Verilated model, 155 unit tests and 59 top-level tests, on their fixed
-seeds, before the last changes of this release to the allocator, the
-decompressor, the scheduler, the host port and the descriptor cache and
-before their new tests. 211 passed and three failed, each listed in ``dv/known_failures.txt``
-(``tb_tier_random``, ``tb_qos_isolation``, ``tb_tier_latency``), and the data
-of those three is counted. The following table gives the figures. Verilator
-places no point on a continuous assignment, so the line and branch figures
-cover procedural code only. The top module ``svr_imc`` has no procedural code
-and so no point.
+``make coverage JOBS=4`` was run on every test of ``make test`` that runs a
+Verilated model, on their fixed seeds, on the design as released except the
+repack's circular page order and its test. 222 passed and four failed, each
+listed in ``dv/known_failures.txt`` (``tb_tier_random``, ``tb_gap_tier_mix``,
+``tb_qos_isolation``, ``tb_tier_latency``), and the data of those four is
+counted. The following table gives the figures. Verilator places no point
+on a continuous assignment, so the line and branch figures cover procedural
+code only. The top module ``svr_imc`` has no procedural code and so no
+point.
 
 =======  ==================  =====  =====================  =====  ========
 Unit     Lines hit / total   %      Branches hit / total   %      Excluded
 =======  ==================  =====  =====================  =====  ========
-alloc    657 / 661           99.4   207 / 218              95.0   103
+alloc    655 / 659           99.4   204 / 214              95.3   103
 common   58 / 58             100.0  38 / 38                100.0  91
 csr      432 / 434           99.5   113 / 118              95.8   0
-hif      913 / 915           99.8   335 / 336              99.7   124
+hif      933 / 935           99.8   345 / 346              99.7   151
 lcmp     106 / 106           100.0  18 / 18                100.0  0
-ldec     336 / 336           100.0  101 / 102              99.0   16
-mdc      1,402 / 1,419       98.8   428 / 430              99.5   36
+ldec     349 / 349           100.0  105 / 106              99.1   23
+mdc      1,411 / 1,425       99.0   430 / 432              99.5   44
 move     529 / 534           99.1   191 / 192              99.5   17
-msch     847 / 847           100.0  251 / 252              99.6   9
+msch     883 / 883           100.0  251 / 252              99.6   9
 qos      30 / 30             100.0  20 / 20                100.0  28
-rpk      40 / 41             97.6   23 / 24                95.8   0
+rpk      42 / 43             97.7   23 / 24                95.8   3
 tier     427 / 431           99.1   173 / 174              99.4   16
-all      5,777 / 5,812       99.4   1,898 / 1,922          98.8   440
+all      5,855 / 5,887       99.5   1,911 / 1,934          98.8   485
 =======  ==================  =====  =====================  =====  ========
 
-Every unit is above 90% of its lines and branches. The unit tests alone
-(``make coverage-unit``) reach 99.3% of lines and 98.4% of branches, so the
-top-level tests add little code that the unit tests miss. Of the 108 cover
-points, 106 were hit in that run.
-
-``c_held_by_commit`` (``svr_rpk_chk``) was a hole of that run because its
-property looked at the slot picked by the repack arbiter, which never picks
-a slot held for a region commit. It now looks at every pending slot, and
-``make coverage COV_TESTS="move_rpk_slots move_rpk_hold move_rpk_wait
-move_bucket move_repack_slots"`` hit it in ``move_rpk_hold`` (600 cycles),
-with those five tests passing. The one hole left is
+Every unit is above 90% of its lines and branches. In an earlier run, the
+unit tests alone (``make coverage-unit``) reached 99.3% of lines and 98.4%
+of branches, so the top-level tests add little code that the unit tests
+miss. Of the 109 cover points, 108 were hit. The one hole is
 ``c_force_and_promote`` (``svr_tier_chk``): no test raises a promotion
 request in a cycle in which a partition's sweep is forced, so a promotion
 that meets a forced sweep is not exercised.

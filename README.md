@@ -98,7 +98,7 @@ that measured it.
 | Allocator ownership and conservation | bounded proof passes at depth 15 (one frame pool, 2 partitions, 2-entry lines); planted fault fails | \- | `make formal-alloc` |
 | Regulator minimum grant | proved unbounded (abc pdr) at 3 partitions: a work-conserving partition with tokens and a ready request waits at most 2 dispatch slots; planted faults fail | \- | `make formal-qos` |
 | Mutants | 38 rows run: 36 killed, 2 waived as equivalent (M17, M41), none survived | survivors tested or waived, at most 2 waived | `make mutants` |
-| Coverage of every test, procedural code | 99.4% of lines, 98.8% of branches, every unit above 90%; 106 of 108 cover points hit, and `c_held_by_commit` after its property was corrected in a later run, leaving one hole | 90% of lines and branches, every cover point | `make coverage` |
+| Coverage of every test, procedural code | 99.5% of lines, 98.8% of branches, every unit above 90%; 108 of 109 cover points hit | 90% of lines and branches, every cover point | `make coverage` |
 
 `make synth` synthesizes the whole design with the flow's Yosys and times
 the netlist at the slow corner before placement, with ideal clocks and
@@ -247,8 +247,8 @@ reason where it is known.
   although the requirements add both to CI once every unit runs at the top
   level. `make coverage` took about 45 minutes at `JOBS=2` on a loaded
   machine (18 minutes of it the top-level testbench build), and its figures
-  in the results table were measured before this release's last allocator,
-  decompressor and testbench changes. Verilator puts no coverage point on a
+  in the results table were measured before the repack's circular page
+  order was added. Verilator puts no coverage point on a
   continuous assignment, so its line and branch figures cover procedural
   code only, and toggle coverage is not collected. One cover point is a
   hole: no test makes a promotion request meet a forced sweep
