@@ -205,9 +205,12 @@ reason where it is known.
     cycles. Pages of a partition are now repacked in circular page order,
     which halved the longest write (82,817 to 44,467 cycles with
     `+no_bound`, where every write completes OKAY and the scoreboard and
-    the final walk pass), but more repack throughput is needed: more copy
-    reads in flight or a second repack engine. Most of the overdue writes of
-    `tb_tier_random` are of this class too.
+    the final walk pass), but more repack throughput is needed. In an
+    experiment not in this release, 16 copy reads in flight and six
+    scheduler write entries for the repack engine cut the longest write by
+    about 30% and both tests still failed, so a second repack engine is the
+    next step. Most of the overdue writes of `tb_tier_random` are of this
+    class too.
   - `tb_qos_isolation`: the 99th-percentile read latency of 14 of the 15
     partitions rises by 25.4% to 70.3% while partition 0 streams, against
     25%, after two attempts. The scheduler adds no queueing there. The
