@@ -149,7 +149,9 @@ Bits     Field   Meaning
 
 ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` hold the 48-bit address of the logged
 error. It is the region-relative byte address of the line for host line
-errors, and the DRAM byte address for descriptor, stack and ring errors.
+errors, the host byte address of the request for a request in no enabled
+region (code 7) and for a reserved burst type (code 8), and the DRAM byte
+address for descriptor, stack and ring errors.
 For a refused command it is the offset of the go register (for example
 0x011C), and for a refused configuration write the offset of the register
 written (for example 0x0460 for ``PART_FRAME_RSV`` of partition 1).
