@@ -73,11 +73,11 @@ clean:
 # ----------------------------------------------------------------------------
 # ci: the README's test command
 # ----------------------------------------------------------------------------
+# The coverage run is the test stage of CI, so the plain test build is not
+# made there. Elaboration and the proofs run beside it, and the mutants
+# follow, because they read its verdicts.
 ci:
-	$(MAKE) lint
-	$(MAKE) test
-	$(MAKE) elab
-	$(MAKE) mutants
+	@CI_LOGS=$(BUILD)/ci JOBS=$(JOBS) bash scripts/ci.sh
 
 # ----------------------------------------------------------------------------
 # synth: full design through the flow's synthesis, setup timing at WC
@@ -97,23 +97,26 @@ synth-unit:
 # mutants: the drawn one-line faults of every unit whose tests passed
 # ----------------------------------------------------------------------------
 mutants:
-	python3 scripts/mutants.py run
+	python3 scripts/mutants.py run --jobs $(JOBS)
 
 # ----------------------------------------------------------------------------
-# coverage: line, branch and cover-point coverage of the tests (outside CI)
+# coverage: every test with line, branch and cover-point coverage
 # ----------------------------------------------------------------------------
 # Builds into $(BUILD)/coverage and writes the report to $(BUILD)/coverage/report.
 # coverage-unit leaves out the top-level testbench, whose coverage build is long.
+# A run of part of the tests (COV_TESTS given, or coverage-unit) reports the
+# coverage targets without failing on them.
 COV_TESTS      ?= $(TESTS)
 COV_UNIT_TESTS := $(filter-out tb_%,$(TESTS))
+COV_PARTIAL    := $(if $(filter file,$(origin COV_TESTS)),,1)
 
 coverage:
 	@JOBS=$(JOBS) COV_BUILD=$(BUILD)/coverage COV_RUN_ARGS='$(VL_RUN_ARGS)' \
-	  bash scripts/coverage.sh $(COV_TESTS)
+	  COV_PARTIAL=$(COV_PARTIAL) bash scripts/coverage.sh $(COV_TESTS)
 
 coverage-unit:
 	@JOBS=$(JOBS) COV_BUILD=$(BUILD)/coverage COV_RUN_ARGS='$(VL_RUN_ARGS)' \
-	  bash scripts/coverage.sh $(COV_UNIT_TESTS)
+	  COV_PARTIAL=1 bash scripts/coverage.sh $(COV_UNIT_TESTS)
 
 # ----------------------------------------------------------------------------
 # pnr: the flow to route, unit by unit, with its checks (outside CI)

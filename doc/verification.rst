@@ -33,12 +33,14 @@ The following table lists the other sign-off runs.
 =================  ===============================================================
 Target             Run
 =================  ===============================================================
-``make test``      every unit and top-level test, with assertions on
+``make test``      every unit and top-level test, with assertions on, without
+                   coverage
 ``make formal``    SymbiYosys proofs of hazard ordering, allocator ownership and
                    conservation, and the regulator's minimum grant
 ``make model``     Murphi models of page moves and of the descriptor pipeline
 ``make mutants``   the drawn one-line faults of ``dv/mutants/mutants.tsv``
-``make coverage``  line, branch and cover-point coverage of every test (section 2)
+``make coverage``  every test with line, branch and cover-point coverage, the
+                   test stage of ``make ci`` (section 2)
 =================  ===============================================================
 
 2 Coverage Stage
@@ -53,12 +55,16 @@ again with Verilator line coverage (statement blocks and the arms of every
 properties of section 4), into ``$(BUILD)/coverage``. Toggle coverage is not
 collected. ``make coverage-unit`` does the same without the top-level
 testbench, whose coverage build is the longest, and ``COV_TESTS`` names a
-subset of the tests. The stage is not part of ``make ci``.
+subset of the tests. In ``make ci`` this run is the test stage (section 5).
+Its verdicts are those of ``make test``, because the coverage build keeps
+assertions on and random initial state and the tests run on the same seeds.
 
-Every test runs on its fixed seed through the test runner and writes its own
-data file. Two groups of tests run side by side, unit builds take one core
-and the top-level tests run ``JOBS`` less one at a time, so ``JOBS=2`` keeps
-the stage to two cores. A test that stops on an error still writes its data,
+Every test runs on its fixed seed through the test runner
+(``scripts/run_tests.sh``) and writes its own data file. The top-level
+testbench builds with ``JOBS`` cores while the unit testbenches build on one
+core each, ``JOBS``/2 + 1 groups of tests (at least two) run side by side,
+and the top-level tests run ``JOBS`` less one at a time. A test that stops
+on an error still writes its data,
 because the coverage build links a fatal handler
 (``dv/coverage/svr_cov_fatal.cpp``) that writes it before the exit. The data
 files are merged with ``verilator_coverage``, which also writes an lcov file
@@ -96,15 +102,22 @@ as a hole in no test build.
 2.3 Result
 ----------
 
-The target fails when a tool is missing, a build fails, a test that runs a
-Verilated model leaves no data file, a data file cannot be parsed, a user
-point matches no cover property of the checkers, or an exclusion has no
-reason. A missing data file is a failure, never a zero. The target does not
-fail on holes. Units below 90% of their lines or branches are listed, every
-line and branch not hit is written to ``report/missed.txt``, and every cover
-point never hit is listed as a hole. A test that fails in the coverage run is
-listed and its data is counted, because the verdict on tests belongs to
-``make test``.
+The target fails when any of the following holds:
+
+- A tool is missing, a build fails or a data file cannot be parsed.
+- A test fails that is not listed in ``dv/known_failures.txt``.
+- A test that runs a Verilated model leaves no data file. A missing data
+  file is a failure, never a zero.
+- A user point matches no cover property of the checkers.
+- An exclusion or a listed hole has no reason.
+- A unit is below 90% of its lines or of its branches.
+- A cover point is never hit and is not listed in ``dv/coverage/holes.txt``.
+
+A listed test that fails is reported as a known issue, as in ``make test``,
+and its data is counted. Every line and branch not hit is written to
+``report/missed.txt``. A run of part of the tests (``COV_TESTS`` given, or
+``make coverage-unit``) reports the 90% target and the holes as notes and
+does not fail on them, because a subset cannot meet them.
 
 2.4 Exclusions
 --------------
@@ -125,18 +138,22 @@ ASAP7 macro models            simulation models of the PDK's macros, which the
                               a check fails
 ============================  ===================================================
 
+Cover points that may stay unhit are listed in ``dv/coverage/holes.txt``,
+one a line, as the label and the reason. The list is empty in this release.
+A listed label that names no cover property fails the stage, and a listed
+point that was hit is reported, so that its line can be removed.
+
 2.5 Results
 -----------
 
-``make coverage JOBS=4`` was run on every test of ``make test`` that runs a
-Verilated model, on their fixed seeds, on the design as released except the
-repack's circular page order and its test. 222 passed and four failed, each
-listed in ``dv/known_failures.txt`` (``tb_tier_random``, ``tb_gap_tier_mix``,
-``tb_qos_isolation``, ``tb_tier_latency``), and the data of those four is
-counted. The following table gives the figures. Verilator places no point
-on a continuous assignment, so the line and branch figures cover procedural
-code only. The top module ``svr_imc`` has no procedural code and so no
-point.
+``make ci JOBS=3`` ran the coverage stage on every test of ``make test``, on
+their fixed seeds, on the design as released. 225 passed and four failed,
+each listed in ``dv/known_failures.txt`` (``tb_tier_random``,
+``tb_gap_tier_mix``, ``tb_qos_isolation``, ``tb_tier_latency``), and the data
+of those four is counted. The following table gives the figures. Verilator
+places no point on a continuous assignment, so the line and branch figures
+cover procedural code only. The top module ``svr_imc`` has no procedural
+code and so no point.
 
 =======  ==================  =====  =====================  =====  ========
 Unit     Lines hit / total   %      Branches hit / total   %      Excluded
@@ -151,18 +168,17 @@ mdc      1,411 / 1,425       99.0   430 / 432              99.5   44
 move     529 / 534           99.1   191 / 192              99.5   17
 msch     883 / 883           100.0  251 / 252              99.6   9
 qos      30 / 30             100.0  20 / 20                100.0  28
-rpk      42 / 43             97.7   23 / 24                95.8   3
+rpk      47 / 48             97.9   25 / 26                96.2   3
 tier     427 / 431           99.1   173 / 174              99.4   16
-all      5,855 / 5,887       99.5   1,911 / 1,934          98.8   485
+all      5,860 / 5,892       99.5   1,913 / 1,936          98.8   485
 =======  ==================  =====  =====================  =====  ========
 
 Every unit is above 90% of its lines and branches. In an earlier run, the
 unit tests alone (``make coverage-unit``) reached 99.3% of lines and 98.4%
 of branches, so the top-level tests add little code that the unit tests
-miss. Of the 109 cover points, 108 were hit. The one hole is
-``c_force_and_promote`` (``svr_tier_chk``): no test raises a promotion
-request in a cycle in which a partition's sweep is forced, so a promotion
-that meets a forced sweep is not exercised.
+miss. All 109 cover points were hit. ``c_force_and_promote`` is hit only by
+the unit test ``tier_force_promote``, which raises a promotion request in
+the cycle that forces a partition's sweep.
 
 3 Features and Tests
 ====================
@@ -267,7 +283,7 @@ reservations, headroom                       ``alloc_raise``, ``alloc_headroom``
 Chunk halves, free-range push  12.1, 12.2    ``alloc_halves``, ``alloc_push``            ``tb_tier_chunk_halves``,
                                                                                          ``tb_tier_free_push``
 Frame shortage, parked write,  12.3          ``tier_force_lap``, ``tier_lap_count``,     ``tb_tier_quota_park``,
-forced lap, SLVERR                           ``hif_hold``                                ``tb_tier_quota_lap``,
+forced lap, SLVERR                           ``tier_force_promote``, ``hif_hold``        ``tb_tier_quota_lap``,
                                                                                          ``tb_tier_random``
 Promotion and demotion         12.4          ``move_demote_mixed``, ``move_promote``,    ``tb_tier_promote_demote``,
                                              ``move_skip``, ``move_random``,             ``tb_tier_promote_pending``,
@@ -407,7 +423,7 @@ Cover point              Case                                         Hit by
 ``c_copy_pin_pending``   a copy read waits for its pinned way to      ``mdc_tier_copy_pend``
                          settle behind a replayed lock
 ``c_forced_look_up``     a sweep look-up is forced                    ``tier_force_lap``
-``c_force_and_promote``  a forced sweep meets a promotion request     hole
+``c_force_and_promote``  a forced sweep meets a promotion request     ``tier_force_promote``
 ``c_demote_start``       the sweep starts a demotion                  ``tier_age_demote``
 ``c_promote_start``      the tiering unit starts a promotion          ``tier_promo_dup``
 ``c_move_withheld``      a move is withheld for a region commit       ``tier_engine_random``,
@@ -512,3 +528,39 @@ Cover point                            Case                                     
 ``c_pool_sync``                        a pool sync completes                           ``csr``
 ``c_apb_slverr``                       an APB access answers PSLVERR                   ``csr``
 =====================================  ==============================================  =========================
+
+5 Continuous Integration
+========================
+
+``make ci`` is the test command that ``.ci/run`` calls. The coverage stage
+gives the test verdicts, so CI makes no plain test build. Elaboration and
+then the proofs run beside the coverage stage, and the mutants run last,
+because they select their rows by the verdicts that the coverage stage
+records in ``build/logs``. Every stage runs to its end, so one failure does
+not hide another, and ``make ci`` fails when any stage fails. Each stage's
+log is printed when the stage ends, followed by a table of the stages with
+their wall-clock and processor times and by the closing ``N passed, N
+failed`` line of the tests. ``JOBS`` sets the cores of every stage.
+
+The following table gives the one run of ``make ci JOBS=3`` on the 8-core
+machine, which other builds loaded to an average of 22 to 28 runnable
+processes throughout.
+
+==========  ==================  ============  ===========  ======
+Stage       Target              Runs beside   Time         Result
+==========  ==================  ============  ===========  ======
+lint        ``make lint``       \-            0 min 32 s   PASS
+coverage    ``make coverage``   elab, formal  56 min 48 s  PASS
+elab        ``make elab``       coverage      3 min 2 s    PASS
+formal      ``make formal``     coverage      40 min 58 s  PASS
+mutants     ``make mutants``    \-            12 min 34 s  PASS
+all                                           69 min 54 s  PASS
+==========  ==================  ============  ===========  ======
+
+The run used 86 minutes of processor time in all. The top-level testbench's
+coverage build took 31 minutes of the coverage stage, and the hazard-order
+proof (``prove``) 39 minutes of the formal stage for 552 seconds of
+processor time. The stage table of this run gave wall-clock times only. On
+the idle machine with ``JOBS=8`` the run is estimated at about 20 minutes,
+with the coverage stage on the critical path, and on two cores at about 45
+to 60 minutes. Neither was measured.

@@ -16,7 +16,7 @@ $(HAZ_SVA_BIN): $(HAZ_SVA_SRC)
 test-haz_sva: $(HAZ_SVA_BIN)
 	$(HAZ_SVA_BIN) $(VL_RUN_ARGS) +SEED=1
 
-# The proofs run outside the per-landing CI
+# The proofs of CI, one after another
 .PHONY: formal
 formal:
 	bash formal/run_formal.sh

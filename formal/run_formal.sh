@@ -12,7 +12,10 @@ fail() {
   exit 1
 }
 
-for tool in sby yosys yosys-abc yices-smt2 bitwuzla verilator; do
+# The bounded run at the larger size also needs bitwuzla
+tools=(sby yosys yosys-abc yosys-smtbmc yices-smt2 verilator)
+[ "${1:-}" = large ] && tools+=(bitwuzla)
+for tool in "${tools[@]}"; do
   command -v "$tool" > /dev/null || fail "$tool not found"
 done
 

@@ -2,7 +2,7 @@
 # ============================================================================
 # coverage.py : per-unit coverage table and cover point report
 # ============================================================================
-# Usage: coverage.py MERGED.dat DATA_DIR EXCLUSIONS OUT_DIR TEST...
+# Usage: coverage.py MERGED.dat DATA_DIR EXCLUSIONS HOLES OUT_DIR TEST...
 
 import fnmatch
 import glob
@@ -81,6 +81,23 @@ def read_exclusions(path):
             rules.append({"glob": parts[0], "sel": parts[1], "reason": parts[2], "used": 0,
                           "where": f"{path}:{number}"})
     return rules, errors
+
+
+def read_holes(path):
+    """Cover points allowed to stay unhit, each with its written reason."""
+    holes = {}
+    errors = []
+    with open(path, encoding="utf-8") as table:
+        for number, text in enumerate(table, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split(None, 1)
+            if len(parts) < 2 or not parts[1].strip():
+                errors.append(f"{path}:{number}: hole without a reason")
+                continue
+            holes[parts[0]] = {"reason": parts[1], "where": f"{path}:{number}"}
+    return holes, errors
 
 
 source_cache = {}
@@ -280,18 +297,44 @@ def cover_table(data_dir, tests, failures):
     return table, holes, summary
 
 
+def check_holes(declared_holes, listed, failures):
+    """Fail on a hole without a written reason, and on a listed label that
+    names no cover property. A listed point that was hit is only noted."""
+    notes = []
+    labels = {label for _, label in declared_covers()}
+    hole_labels = set()
+    for item in declared_holes:
+        label = item.split()[0]
+        hole_labels.add(label)
+        if label not in listed:
+            failures.append(f"cover point {item} not hit, and no reason in the hole list")
+    for label, entry in sorted(listed.items()):
+        if label not in labels:
+            failures.append(f"{entry['where']}: {label} names no cover property")
+        elif label not in hole_labels:
+            notes.append(f"note: {entry['where']}: {label} was hit, so its line can go")
+    return notes
+
+
 # ----------------------------------------------------------------------------
 # Report
 # ----------------------------------------------------------------------------
 def main():
-    if len(sys.argv) < 6:
-        print("usage: coverage.py MERGED.dat DATA_DIR EXCLUSIONS OUT_DIR TEST...", file=sys.stderr)
+    if len(sys.argv) < 7:
+        print("usage: coverage.py MERGED.dat DATA_DIR EXCLUSIONS HOLES OUT_DIR TEST...",
+              file=sys.stderr)
         return 2
-    merged, data_dir, excl_path, out_dir = sys.argv[1:5]
-    tests = sys.argv[5:]
+    merged, data_dir, excl_path, holes_path, out_dir = sys.argv[1:6]
+    tests = sys.argv[6:]
     failures = []
 
     rules, errors = read_exclusions(excl_path)
+    failures.extend(errors)
+    try:
+        listed, errors = read_holes(holes_path)
+    except OSError as err:
+        print(f"COVERAGE FAILED: cannot read the hole list: {err}")
+        return 1
     failures.extend(errors)
     try:
         merged_points = read_points(merged)
@@ -303,9 +346,20 @@ def main():
     if not any(fields.get("t") in ("line", "branch") for fields, _ in merged_points):
         failures.append(f"{merged} holds no line or branch point")
 
+    # A run of part of the tests reports the targets without failing on them
+    partial = os.environ.get("COV_PARTIAL", "") not in ("", "0")
+    target_failures = []
+    notes = check_holes(holes, listed, target_failures)
+    target_failures.extend(f"below {TARGET:.0f}%: {item}" for item in below)
+    if partial:
+        notes += [f"note: part of the tests only: {item}" for item in target_failures]
+    else:
+        failures.extend(target_failures)
+
     lines = units + [""] + covers + ["", summary]
-    lines += [f"below {TARGET:.0f}%: {item}" for item in below]
-    lines += [f"hole: {item}" for item in holes]
+    lines += [f"hole: {item}" + (f", reason: {listed[item.split()[0]]['reason']}"
+                                 if item.split()[0] in listed else "") for item in holes]
+    lines += notes
 
     os.makedirs(out_dir, exist_ok=True)
     with open(os.path.join(out_dir, "units.txt"), "w", encoding="utf-8") as out:

@@ -34,38 +34,27 @@ mkdir -p "$data" "$out/report" "$out/logs" build/logs
 base_flags="${MAKEFLAGS:-} BUILD=$out VERILATOR=bash\\ scripts/coverage.sh\\ verilator"
 base_flags+=" VL_RUN_ARGS=${COV_RUN_ARGS// /\\ }\\ +verilator+coverage+file+$data/\$\$@.dat"
 
-# Tests that run no Verilated model and so write no data
+# Tests that run no Verilated model, so they run for their verdict and
+# write no data
 no_model=" refmodel "
 
-tb_tests=()
-unit_tests=()
 model_tests=()
 for t in "$@"; do
-  if [[ "$no_model" == *" $t "* ]]; then
-    continue
-  fi
-  model_tests+=("$t")
-  if [[ "$t" == tb_* ]]; then tb_tests+=("$t"); else unit_tests+=("$t"); fi
+  [[ "$no_model" == *" $t "* ]] || model_tests+=("$t")
 done
 
 failed=0
 
-# Top-level testbench first, then every test. Two groups run side by side,
-# the top-level tests $jobs - 1 at a time, and unit builds take one core.
-if [[ ${#tb_tests[@]} -gt 0 ]]; then
-  export MAKEFLAGS="$base_flags JOBS=$jobs"
-  if ! make --no-print-directory tb-build > "$out/tb-build.log" 2>&1; then
-    tail -40 "$out/tb-build.log"
-    echo "COVERAGE FAILED: top-level testbench build"
-    exit 1
-  fi
-fi
-# A failing test still writes its data and is counted. Its failure is the
-# business of make test, so it is listed here and does not fail the stage.
+# One run of every test gives the verdicts of the test stage and the data.
+# The top-level testbench builds with every core while the unit groups build
+# on one core each, and its tests then run $jobs - 1 at a time.
 export MAKEFLAGS="$base_flags JOBS=1"
-TEST_PAR_GROUPS=tb:tb-build TEST_GROUPS=$(( jobs > 1 ? 2 : 1 )) TEST_GROUP_PAR=$(( jobs > 2 ? jobs - 1 : 1 )) \
-  bash scripts/run_tests.sh "${tb_tests[@]}" "${unit_tests[@]}" > "$out/tests.txt"
-tail -n 1 "$out/tests.txt"
+groups=$(( jobs / 2 + 1 ))
+TEST_PAR_GROUPS=tb:tb-build TEST_BUILD_JOBS=$jobs TEST_GROUPS=$(( groups > 2 ? groups : 2 )) \
+  TEST_GROUP_PAR=$(( jobs > 2 ? jobs - 1 : 1 )) \
+  bash scripts/run_tests.sh "$@" > "$out/tests.txt"
+tests_status=$?
+cat "$out/tests.txt"
 
 for t in "${model_tests[@]}"; do
   cp -f "build/logs/$t.log" "$out/logs/" 2> /dev/null
@@ -86,13 +75,13 @@ verilator_coverage --annotate "$out/annotate" --annotate-min 1 "$out/merged.dat"
   >> "$out/merge.log" 2>&1 || { echo "COVERAGE FAILED: annotation"; failed=1; }
 
 python3 scripts/coverage.py "$out/merged.dat" "$data" dv/coverage/exclusions.txt \
-  "$out/report" "${model_tests[@]}" > "$out/report/summary.txt"
+  dv/coverage/holes.txt "$out/report" "${model_tests[@]}" > "$out/report/summary.txt"
 [[ $? -eq 0 ]] || failed=1
 cat "$out/report/summary.txt"
-grep -E "^[a-z0-9_]+ +FAIL" "$out/tests.txt" | sed 's/^/test failed in the coverage run: /'
 
+# The test verdicts close the output, for CI
 if [[ $failed -ne 0 ]]; then
-  echo "coverage: failed (tests in $out/tests.txt, report in $out/report)"
-  exit 1
+  echo "coverage: failed (report in $out/report)"
 fi
-echo "coverage: report in $out/report"
+tail -n 1 "$out/tests.txt"
+[[ $failed -eq 0 && $tests_status -eq 0 ]]

@@ -8,7 +8,7 @@ draw: shuf picks candidate lines of a unit's RTL from a seeded random
 source, control and data lines separately, and each line gets the first
 operator of OPERATORS that applies to it. Rows are only ever appended.
 
-run: every row whose test passed in the last `make test` (build/logs/*.status) is
+run: every row whose test passed in the last test run (build/logs/*.status) is
 applied to a copy of the tree under build/mutants/<id>/ and its test is built
 and then run there, as two make calls. A killed mutant makes the test fail, or
 its cycle watchdog fire. A build error is no kill: such a row is reported as
@@ -152,7 +152,8 @@ def draw(args):
 
 
 def test_passed(test):
-    # The verdict of the last `make test`, as scripts/run_tests.sh recorded it
+    # The verdict of the last `make test` or `make coverage`, as
+    # scripts/run_tests.sh recorded it
     status = os.path.join(ROOT, "build", "logs", f"{test}.status")
     if not os.path.exists(status):
         return False

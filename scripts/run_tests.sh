@@ -57,21 +57,30 @@ done
 # the group builds with that make target first. Its tests then run side by
 # side, a few at a time, or fail with the build log when the build fails.
 # Any other group runs its tests one after another, and its first test builds.
+# An entry without a target is refused, because tests that start side by
+# side would each build the shared binary at once.
+declare -A par_build
+for spec in ${TEST_PAR_GROUPS:-}; do
+  group=${spec%%:*}
+  target=${spec#*:}
+  if [[ "$spec" != *:* || -z "$group" || -z "$target" || "$target" == *:* ]]; then
+    echo "run_tests: TEST_PAR_GROUPS entry '$spec' is not group:target" >&2
+    exit 1
+  fi
+  par_build[$group]=$target
+done
+
 par_target() {
-  local spec
-  for spec in ${TEST_PAR_GROUPS:-}; do
-    if [[ "${spec%%:*}" == "$1" ]]; then
-      echo "${spec#*:}"
-      return 0
-    fi
-  done
-  return 1
+  [[ -n "${par_build[$1]+x}" ]] || return 1
+  echo "${par_build[$1]}"
 }
 
 run_group() {
   local g=$1 t target
   if target=$(par_target "$g"); then
-    if ! make --no-print-directory "$target" > "build/logs/$g.build.log" 2>&1; then
+    # TEST_BUILD_JOBS gives the shared build more cores than the unit builds
+    if ! make --no-print-directory ${TEST_BUILD_JOBS:+JOBS=$TEST_BUILD_JOBS} "$target" \
+         > "build/logs/$g.build.log" 2>&1; then
       for t in ${group_tests[$g]}; do
         cp "build/logs/$g.build.log" "build/logs/$t.log"
         echo FAIL > "build/logs/$t.status"

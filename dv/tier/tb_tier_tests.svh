@@ -570,6 +570,57 @@ task automatic t_promo_dup();
 endtask
 
 // ==========================================================================
+// Promotion request in the cycle of a forced sweep
+// ==========================================================================
+task automatic t_force_promote();
+  int a0;
+  int n;
+  int promotions;
+
+  // partition 5: nothing can be demoted, so its forced lap fails
+  for (int i = 0; i < 12; i++) add_page(5, 0, 140 + i, 5, 2);
+  // partition 6: one compressed page to promote
+  add_packed(6, 1, 300);
+  frames_left[6] = 1;
+  wait_apps();
+  step(20);
+  a0 = forced_ages[5];
+
+  // force and promotion request in the same cycle
+  forced_seen[5] = 1'b1;
+  force_pulse[5] = 1'b1;
+  pulse_promote(6, 1, 300);
+  force_pulse[5] = 1'b0;
+
+  n = 0;
+  while (!lapfail[5] || count_cmds(6, 300) == 0 || !tier_idle()) begin
+    step();
+    if (++n > 60000) fail("forced lap or promotion did not end");
+  end
+  step(200);
+  if (forced_ages[5] - a0 != 12)
+    fail($sformatf("lapfail after %0d forced look-ups", forced_ages[5] - a0));
+  promotions = 0;
+  foreach (cmds_seen[i])
+    if (cmds_seen[i].pg.part == 6 && cmds_seen[i].pg.page == 300 &&
+        cmds_seen[i].kind == MovePromote)
+      promotions++;
+  if (promotions != 1) fail($sformatf("%0d promotions of page 300 instead of 1", promotions));
+  foreach (dones_seen[i])
+    if (dones_seen[i].pg.part == 6 && dones_seen[i].pg.page == 300 &&
+        dones_seen[i].status != MvCommitted)
+      fail($sformatf("promotion beside the forced lap ended with %s", dones_seen[i].status.name()));
+  if (!get_desc(key(2'd1, PageIdxW'(300))).tier) fail("page not promoted");
+
+  // a freed frame ends the failed lap
+  freed_q.push_back(5);
+  while (freed_q.size() != 0) step();
+  step(2);
+  if (lapfail[5]) fail("lapfail not cleared by a freed frame");
+  drain();
+endtask
+
+// ==========================================================================
 // Ring fill and spill errors
 // ==========================================================================
 task automatic t_ring_err();
@@ -790,6 +841,7 @@ end
 `SVR_TIER_TEST("tier_zero_free",       t_zero_free())
 `SVR_TIER_TEST("tier_force_lap",       t_force_lap())
 `SVR_TIER_TEST("tier_promo_dup",       t_promo_dup())
+`SVR_TIER_TEST("tier_force_promote",   t_force_promote())
 `SVR_TIER_TEST("tier_ring_err",        t_ring_err())
 `SVR_TIER_TEST("tier_lap_count",       t_lap_count())
 `SVR_TIER_TEST("tier_region_hold",     t_region_hold())

@@ -12,7 +12,7 @@ fail() {
   exit 1
 }
 
-for tool in sby yosys bitwuzla yosys-abc; do
+for tool in sby yosys yosys-abc; do
   command -v "$tool" > /dev/null || fail "$tool not found"
 done
 

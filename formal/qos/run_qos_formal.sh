@@ -13,7 +13,7 @@ fail() {
   exit 1
 }
 
-for tool in sby yosys yosys-abc yices-smt2 verilator; do
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 verilator; do
   command -v "$tool" > /dev/null || fail "$tool not found"
 done
 
