@@ -171,10 +171,12 @@ compress-in-place mode its cached descriptors are written back and
 invalidated. When the old entry was tiered, its page moves and sweep
 look-ups end first and its descriptors are written back and invalidated
 the same way. The new entry is then committed, and the held requests proceed
-with the new entry. A held request whose page is outside the new entry
-completes with DECERR. No data is converted: a region switched from compress
-in place to bypass exposes the stored encodings, and a region switched to
-compress in place reads its descriptors from DRAM as they are.
+with the new entry. A held partial write whose old line was read under the
+old entry reads it again under the new one, or is written with its own
+strobes when the new entry is bypass. A held request whose page is outside
+the new entry completes with DECERR. No data is converted: a region switched
+from compress in place to bypass exposes the stored encodings, and a region
+switched to compress in place reads its descriptors from DRAM as they are.
 
 5 Host Transactions
 ===================
@@ -306,11 +308,13 @@ Trackers of one partition at its maximum       AR or AW is held (it is one chann
                                                outstanding lines within its maximum
 =============================================  ===================================================
 
-A write burst keeps the tracker of its first line until its B response, so
-a partition that issues write bursts of more than one beat must have a
-write-tracker maximum of at least 2. Admission stops exactly at a
+A write burst keeps the tracker of its first line until the handshake of
+its B response, so a host that holds BREADY low keeps that tracker in use.
+A partition that issues write bursts of more than one beat must therefore
+have a write-tracker maximum of at least 2. Admission stops exactly at a
 partition's maximum and at the point where the free trackers are all
-reserved for other partitions.
+reserved for other partitions, also when the minimums add up to more than
+the trackers.
 
 6.4 Completion bound
 --------------------
@@ -583,7 +587,8 @@ promotion and demotion, one for repack) in these steps:
 6. After the commit, the old storage is freed once every host read
    dispatched before the commit has completed and every host write that
    passed the descriptor cache before the commit has been accepted
-   downstream.
+   downstream. A read refused by the descriptor cache has read nothing and
+   counts as dispatched at its retry.
 
 A move aborts when its destination cannot be allocated, when a recopied
 line no longer fits its destination and no destination slot is free, or on

@@ -95,6 +95,15 @@ the host total within 48. A partition whose ``wq_max`` is 1 may send a
 tiered write alone, holding two entries, so that such a write never waits
 forever.
 
+A tiered write at the head of an allowed partition that fits the
+partition's share but not the host total sets a flag for the next cycle.
+While the flag is set, a one-credit write needs the host total to stay
+within 47, which leaves a returned credit for the tiered write to pair
+with. Otherwise one-credit writes of other partitions could take every
+credit as it returns, and the total would never fall to 46. The flag
+follows the blocked head, so it clears when that write is granted or
+leaves the head, and one-credit writes keep 47 credits meanwhile.
+
 Every scheduler entry of a host write returns its credit through
 ``msch_hif_wcredit`` when it is freed at its BRESP or merged into an older
 queued write. ``svr_ldec`` returns the credits that the write's beats did

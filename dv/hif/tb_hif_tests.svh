@@ -430,6 +430,9 @@
       end
     end
     foreach (wo[k]) begin
+      // a merge read under the old entry read the old frame, so a held
+      // partial write merges again at the new one
+      if (wo[k].region == 1 && !wo[k].done) wo[k].merged = 1'b0;
       if (wo[k].region == 1 && !wo[k].done && (wo[k].line >> 6) > longint'(e.limit)) begin
         wo[k].done = 1'b1;
         wb[wo[k].bkey].ndone++;
@@ -689,6 +692,200 @@
   endtask
 
   // ==========================================================================
+  // Starvation and width checks
+  // ==========================================================================
+  localparam longint CompletionBound = 20000;
+
+  // Full-line INCR burst of 16 lines at the n-th 16-line step of region r
+  function automatic longint stride_addr(int r, int n);
+    return (longint'(cfg_region[r].base) << PageOffW) + (longint'(n) << 10);
+  endfunction
+
+  // Partition 0 has a write stream and one read, partition 1 a read stream,
+  // both in share. The grants alternate between the two partitions, and the
+  // read of partition 0 must still be dispatched.
+  task automatic test_class_starve();
+    int n_rd = 0;
+    int n_wr = 0;
+    bit probe_pushed = 1'b0;
+    longint t_start;
+    longint t_alloc = -1;
+    longint t_answer = -1;
+    qos_prio[0] = PrioShare;
+    qos_prio[1] = PrioShare;
+    p_ar = 100;
+    p_aw = 100;
+    p_w = 100;
+    p_rready = 100;
+    p_bready = 100;
+    p_lcmp_ready = 100;
+    p_credit_ldec = 0;
+    t_start = cyc;
+    while (t_answer < 0) begin
+      if (ar_q.size() < 4) push_read(1, stride_addr(1, n_rd++), 15, 6, 1, 1);
+      if (aw_q.size() < 4) push_write(2, stride_addr(0, n_wr++), 15, 6, 1, 0, 0);
+      if (!probe_pushed && cyc - t_start >= 500) begin
+        push_read(9, (longint'(cfg_region[1].limit) << PageOffW) | 64'hfc0, 0, 6, 1, 0);
+        probe_pushed = 1'b1;
+      end
+      @(posedge clk);
+      if (t_alloc < 0 && rq[9].size() > 0) t_alloc = cyc;
+      if (t_alloc >= 0 && rq[9].size() == 0) t_answer = cyc;
+      if (t_alloc >= 0 && t_answer < 0 && cyc - t_alloc > CompletionBound)
+        fail($sformatf("read of partition 0 unanswered %0d cycles after its tracker, %0d write lines of partition 0 dispatched meanwhile",
+                       cyc - t_alloc, cnt_disp_wr));
+    end
+    drain(100000);
+    $display("MEASURE %s: read of partition 0 answered %0d cycles after its tracker", test_name,
+             t_answer - t_alloc);
+  endtask
+
+  // Partition 1 floods a bypass region with writes that hold their credits
+  // for about 170 cycles, so the host total sits at its limit. One write of
+  // partition 0 to a tiered region needs two credits and must still get
+  // them within the completion bound.
+  task automatic test_tier_starve();
+    int n_wr = 0;
+    bit probe_pushed = 1'b0;
+    longint t_start;
+    longint t_aw = -1;
+    longint t_b = -1;
+    qos_prio[0] = PrioShare;
+    qos_prio[1] = PrioShare;
+    p_aw = 100;
+    p_w = 100;
+    p_bready = 100;
+    p_lcmp_ready = 100;
+    p_credit_ldec = 0;
+    lat_min = 150;
+    lat_max = 150;
+    t_start = cyc;
+    while (t_b < 0) begin
+      if (aw_q.size() < 4) begin
+        push_write(n_wr % 8, stride_addr(0, n_wr / 16) + (longint'(n_wr % 16) << 6), 0, 6, 1, 1, 0);
+        n_wr++;
+      end
+      if (!probe_pushed && cyc - t_start >= 1000) begin
+        push_write(99, region_addr(2, 1, 1), 0, 6, 1, 0, 0);
+        probe_pushed = 1'b1;
+      end
+      @(posedge clk);
+      if (t_aw < 0 && bq[99].size() > 0) t_aw = cyc;
+      if (t_aw >= 0 && bq[99].size() == 0) t_b = cyc;
+      if (t_aw >= 0 && t_b < 0 && cyc - t_aw > CompletionBound)
+        fail($sformatf("tiered write of partition 0 without B %0d cycles after its AW, host credits held %0d, %0d write lines of partition 1 dispatched meanwhile",
+                       cyc - t_aw, u_dut.u_disp.credit_total_q, cnt_disp_wr));
+    end
+    drain(100000);
+    $display("MEASURE %s: tiered write answered %0d cycles after its AW", test_name, t_b - t_aw);
+  endtask
+
+  // Minimums that add up to more than the read trackers reserve all of them,
+  // so a partition without a minimum is admitted nothing.
+  task automatic test_min_sum();
+    p_ar = 100;
+    cfg_part[1].rd_min = 8'd128;
+    cfg_part[2].rd_min = 8'd128;
+    wait_cycles(4);
+    for (int i = 0; i < 8; i++) push_read(i, region_addr(0, 8, 64), 0, 6, 1, 0);
+    wait_cycles(200);
+    if (rd_held_max[0] != 0)
+      fail($sformatf("partition 0 took %0d read trackers while minimums of 256 reserve all 128",
+                     rd_held_max[0]));
+    cfg_part[1].rd_min = '0;
+    cfg_part[2].rd_min = '0;
+    drain(20000);
+  endtask
+
+  // A partial write to a compress-in-place region has its merge read done,
+  // then waits in its list behind writes that are short of credits while
+  // the region is committed as bypass. It proceeds with the new entry, so
+  // it must go out as a bypass partial write with its own strobes.
+  task automatic test_merge_commit();
+    int pkey = -1;
+    longint t0;
+    lat_min = 100;
+    lat_max = 100;
+    done_max = 0;
+    p_aw = 100;
+    p_w = 100;
+    p_lcmp_ready = 100;
+    p_credit_ldec = 0;
+    cfg_part[0].wq_max = 7'd1;
+    push_write(3, region_addr(1, 1, 1), 0, 6, 1, 0, 100);
+    for (int i = 0; i < 10; i++) push_write(4, region_addr(0, 8, 64), 0, 6, 1, 0, 0);
+    t0 = cyc;
+    while (pkey < 0 || !wo[pkey].merged) begin
+      @(posedge clk);
+      foreach (wo[k]) if (wo[k].region == 1) pkey = k;
+      if (cyc - t0 > 2000) fail("merge read of the partial write did not complete");
+    end
+    if (wo[pkey].strb == '1) fail("the write under test is not partial");
+    cfg_hold[1] = 1'b1;
+    wait_cycles(2);
+    while (region_busy[1]) @(posedge clk);
+    if (wo[pkey].done) fail("the partial write completed before the commit");
+    cfg_region[1].mode = ModeBypass;
+    cfg_region[1].frame_base = 24'h2800;
+    // the old line read under the previous entry is no longer the line
+    wo[pkey].merged = 1'b0;
+    wait_cycles(3);
+    cfg_hold[1] = 1'b0;
+    drain(100000);
+  endtask
+
+  // A read refused once has read nothing, and it then waits out a hold of
+  // its region. A fence requested after the refusal must still complete,
+  // because the region commit waits for the move that waits for the fence.
+  task automatic test_fence_hold();
+    int rkey = -1;
+    longint t0;
+    p_nack = 100;
+    nack_first_only = 1'b1;
+    p_wake = 0;
+    lat_min = 5;
+    lat_max = 10;
+    push_read(5, region_addr(2, 1, 1), 0, 6, 1, 0);
+    t0 = cyc;
+    while (rkey < 0 || ro[rkey].t_nack < 0) begin
+      @(posedge clk);
+      foreach (ro[k]) rkey = k;
+      if (cyc - t0 > 2000) fail("read not refused");
+    end
+    @(negedge clk);
+    fence_req = NumEng'(1);
+    cfg_hold[2] = 1'b1;
+    @(negedge clk);
+    fence_req = '0;
+    t0 = cyc;
+    while (!fence_done[0]) begin
+      @(posedge clk);
+      if (cyc - t0 > 3000)
+        fail($sformatf("fence open %0d cycles for a refused read held by a region commit",
+                       cyc - t0));
+    end
+    cfg_hold[2] = 1'b0;
+    drain(20000);
+  endtask
+
+  // With BREADY low, a burst keeps the tracker of its first line until its
+  // B is taken, so a partition with a maximum of two takes no third burst.
+  task automatic test_b_tracker();
+    p_aw = 100;
+    p_w = 100;
+    p_bready = 0;
+    cfg_part[1].wr_max = 7'd2;
+    for (int i = 0; i < 3; i++) push_write(i, region_addr(0, 8, 64), 0, 6, 1, 1, 0);
+    wait_cycles(300);
+    if (cnt_b != 0) fail("B taken with BREADY low");
+    if (cnt_wr_lines > 2)
+      fail($sformatf("%0d write bursts of a partition with a maximum of 2 admitted before any B was taken",
+                     cnt_wr_lines));
+    p_bready = 100;
+    drain(20000);
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   // coverage: an operation links to a tail retiring in the same cycle
@@ -765,6 +962,12 @@
   `SVR_HIF_TEST("hif_share",        test_share())
   `SVR_HIF_TEST("hif_tier_credit",  test_tier_credit())
   `SVR_HIF_TEST("hif_frame_order",  test_frame_order())
+  `SVR_HIF_TEST("hif_class_starve", test_class_starve())
+  `SVR_HIF_TEST("hif_tier_starve",  test_tier_starve())
+  `SVR_HIF_TEST("hif_min_sum",      test_min_sum())
+  `SVR_HIF_TEST("hif_merge_commit", test_merge_commit())
+  `SVR_HIF_TEST("hif_fence_hold",   test_fence_hold())
+  `SVR_HIF_TEST("hif_b_tracker",    test_b_tracker())
 
   // ==========================================================================
   // Run control

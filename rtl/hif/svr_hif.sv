@@ -594,8 +594,6 @@ module svr_hif
       .rd_end_idx_i       ({nack_idx, rd_comp_idx}),
       .wr_end_valid_i     ({nack_wr, merge_valid, wr_comp_valid}),
       .wr_end_idx_i       ({WrTrkW'(nack_idx), merge_idx, wr_comp_idx}),
-      .rd_comp_valid_i    (rd_comp_valid),
-      .rd_comp_idx_i      (rd_comp_idx),
       .credit_msch_valid_i(msch_hif_wcredit_valid_i),
       .credit_msch_part_i (msch_hif_wcredit_part_i),
       .credit_ldec_valid_i(ldec_hif_wr_valid_i),

@@ -66,12 +66,13 @@ module svr_hif_chk
     input logic [ NumPart-1:0][       6:0] credit_held,
 
     // grant and fences
-    input logic                    disp_pop,
-    input logic      [  PartW-1:0] disp_part,
-    input logic      [NumPart-1:0] grant_share_req,
-    input svr_prio_e [NumPart-1:0] qos_hif_prio_i,
-    input logic      [NumPart-1:0] qos_hif_allow_i,
-    input logic      [ NumEng-1:0] eng_hif_fence_req_i,
+    input logic                              disp_pop,
+    input logic      [  PartW-1:0]           disp_part,
+    input logic      [NumPart-1:0]           grant_share_req,
+    input svr_prio_e [NumPart-1:0]           qos_hif_prio_i,
+    input logic      [NumPart-1:0]           qos_hif_allow_i,
+    input logic      [ NumEng-1:0]           eng_hif_fence_req_i,
+    input logic      [        1:0][RdTrkW:0] fence_epoch_cnt,
 
     // reserved-minimum check of the two tracker pools
     input logic [     NumPart-1:0][RdTrkW:0] rd_pool_used,
@@ -86,6 +87,7 @@ module svr_hif_chk
     input logic [    NumRdTrk-1:0]           rd_free,
     input logic [    NumWrTrk-1:0]           wr_in_flight,
     input logic [    NumWrTrk-1:0]           wr_free,
+    input logic                              wr_free_burst,
 
     // frame-wait order
     input logic                     mdc_hif_nack_valid_i,
@@ -317,6 +319,21 @@ module svr_hif_chk
       fence_open_q <= (fence_open_q & ~hif_eng_fence_done_o) | eng_hif_fence_req_i;
     end
   end
+
+  // every read in flight is counted in exactly one epoch
+  int unsigned fence_counted;
+  int unsigned reads_in_flight;
+
+  assign fence_counted   = 32'(fence_epoch_cnt[0]) + 32'(fence_epoch_cnt[1]);
+  assign reads_in_flight = $countones(rd_in_flight);
+
+  a_fence_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_counted == reads_in_flight);
+
+  // the tracker that holds a burst is freed at its B handshake
+  a_burst_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_free_burst == (s_bvalid_o && s_bready_i));
 
   // ==========================================================================
   // Admission: the reserved minimums of the other partitions, exactly
@@ -621,6 +638,7 @@ bind svr_hif svr_hif_chk u_chk (
     .qos_hif_prio_i          (qos_hif_prio_i),
     .qos_hif_allow_i         (qos_hif_allow_i),
     .eng_hif_fence_req_i     (eng_hif_fence_req_i),
+    .fence_epoch_cnt         (u_disp.epoch_cnt_q),
     .rd_pool_used            (u_pool_rd.used_q),
     .rd_pool_min             (u_pool_rd.part_min_i),
     .rd_pool_req             (u_pool_rd.req_part_i),
@@ -633,6 +651,7 @@ bind svr_hif svr_hif_chk u_chk (
     .rd_free                 (u_pool_rd.free_q),
     .wr_in_flight            (u_disp.wr_flight_q),
     .wr_free                 (u_pool_wr.free_q),
+    .wr_free_burst           (wbuf_free_valid[1]),
     .mdc_hif_nack_valid_i    (mdc_hif_nack_valid_i),
     .mdc_hif_nack_i          (mdc_hif_nack_i),
     .frame_member            (frame_member),

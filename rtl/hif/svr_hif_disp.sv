@@ -54,12 +54,10 @@ module svr_hif_disp
 
     // ends of flight: read completion and NACK; write completion, merge
     // data and NACK
-    input logic [       1:0]             rd_end_valid_i,
-    input logic [       1:0][RdTrkW-1:0] rd_end_idx_i,
-    input logic [       2:0]             wr_end_valid_i,
-    input logic [       2:0][WrTrkW-1:0] wr_end_idx_i,
-    input logic                          rd_comp_valid_i,
-    input logic [RdTrkW-1:0]             rd_comp_idx_i,
+    input logic [1:0]             rd_end_valid_i,
+    input logic [1:0][RdTrkW-1:0] rd_end_idx_i,
+    input logic [2:0]             wr_end_valid_i,
+    input logic [2:0][WrTrkW-1:0] wr_end_idx_i,
 
     // write credits
     input logic              credit_msch_valid_i,
@@ -169,19 +167,43 @@ module svr_hif_disp
   logic credit_reserve;
   logic credit_reserve_two;
 
+  // A tiered head that fits its share but not the host total keeps one
+  // credit back from one-credit writes, which could otherwise take every
+  // credit as it returns. The flag follows the blocked head and falls when
+  // that write is granted or leaves.
+  logic [NumPart-1:0] share_one_ok;
+  logic [NumPart-1:0] share_two_ok;
+  logic [NumPart-1:0] tier_short;
+  logic total_one_ok;
+  logic total_two_ok;
+  logic tier_wait_q;
+
   always_comb begin
     logic [CreditW:0] share;
     logic [CreditW:0] share_two;
+    logic [CreditW:0] total;
+    total = (CreditW + 1)'(credit_total_q);
+    total_one_ok = total + (CreditW + 1)'(1) + (CreditW + 1)'(tier_wait_q)
+                <= (CreditW + 1)'(WrqHostMax);
+    total_two_ok = total + (CreditW + 1)'(2) <= (CreditW + 1)'(WrqHostMax);
     for (int unsigned p = 0; p < NumPart; p++) begin
       share = (CreditW + 1)'(wq_max_i[p]);
       share_two = (wq_max_i[p] == (WrTrkW + 1)'(1)) ? (CreditW + 1)'(2) : share;
-      credit_one_ok[p] = (CreditW + 1)'(credit_q[p]) + (CreditW + 1)'(1) <= share
-                      && (CreditW + 1)'(credit_total_q) + (CreditW + 1)'(1)
-                         <= (CreditW + 1)'(WrqHostMax);
-      credit_two_ok[p] = (CreditW + 1)'(credit_q[p]) + (CreditW + 1)'(2) <= share_two
-                      && (CreditW + 1)'(credit_total_q) + (CreditW + 1)'(2)
-                         <= (CreditW + 1)'(WrqHostMax);
+      share_one_ok[p] = (CreditW + 1)'(credit_q[p]) + (CreditW + 1)'(1) <= share;
+      share_two_ok[p] = (CreditW + 1)'(credit_q[p]) + (CreditW + 1)'(2) <= share_two;
+      credit_one_ok[p] = share_one_ok[p] && total_one_ok;
+      credit_two_ok[p] = share_two_ok[p] && total_two_ok;
       credit_ok[p] = head_two[p] ? credit_two_ok[p] : credit_one_ok[p];
+      tier_short[p] = allow_i[p] && wr_nonempty_i[p] && head_two[p] && share_two_ok[p]
+                   && !total_two_ok;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tier_wait_q <= 1'b0;
+    end else begin
+      tier_wait_q <= tier_short != '0;
     end
   end
 
@@ -417,7 +439,6 @@ module svr_hif_disp
       d2_region_q  <= d1_region;
       d2_line_q    <= d1_line;
       d2_partial_q <= wr_partial_i[WrTrkW'(d1_idx_q)];
-      d2_merged_q  <= merged_q[WrTrkW'(d1_idx_q)];
     end
   end
 
@@ -437,6 +458,16 @@ module svr_hif_disp
   assign d2_held     = hold_i[d2_region_q];
   assign d2_page_idx = PageIdxW'(d2_page - d2_entry.base);
   assign d2_go       = d2_valid_q && !stall && !d2_held && d2_in_range && !d2_short;
+
+  // An operation stalled here can outlast a whole region commit, so its
+  // merged bit is cleared under the hold as well.
+  always_ff @(posedge clk_i) begin
+    if (!stall && d1_valid_q) begin
+      d2_merged_q <= merged_q[WrTrkW'(d1_idx_q)];
+    end else if (d2_held) begin
+      d2_merged_q <= 1'b0;
+    end
+  end
 
   always_comb begin
     if (!d2_wr_q) begin
@@ -489,11 +520,22 @@ module svr_hif_disp
   assign decerr_wr_o = d2_valid_q && !stall && !d2_held && !d2_in_range && d2_wr_q;
   assign decerr_idx_o = d2_idx_q;
 
+  // Merged bits are cleared while the region is held, because the merge
+  // read was made under the old entry. After the commit the write merges
+  // again, or goes out as a bypass partial write with its own strobes.
+  logic [NumWrTrk-1:0] wr_region_held;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumWrTrk; t++) begin
+      wr_region_held[t] = hold_i[wr_region_i[t]];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       merged_q <= '0;
     end else begin
-      merged_q <= merged_q | wr_merged_set_i;
+      merged_q <= (merged_q | wr_merged_set_i) & ~wr_region_held;
       if (wr_alloc_i) begin
         merged_q[wr_alloc_idx_i] <= 1'b0;
       end
@@ -654,12 +696,14 @@ module svr_hif_disp
   // ==========================================================================
   // Read fences
   // ==========================================================================
-  // Every host read line is counted in the epoch current at its first
-  // dispatch until it completes. A fence closes the current epoch and is
-  // done when that epoch's count drains. Requests that arrive while a fence
-  // is open wait together for the next one, which closes the epoch they
-  // arrived in.
-  logic [NumRdTrk-1:0] rd_counted_q;
+  // Every host read in flight is counted in the epoch current at its
+  // dispatch. A fence closes the current epoch and is done when that
+  // epoch's count drains. Requests that arrive while a fence is open wait
+  // together for the next one, which closes the epoch they arrived in.
+  //
+  // A read refused by svr_mdc has read nothing. It leaves its epoch at the
+  // NACK and joins the current one at its next dispatch, so that a refused
+  // read parked behind a region hold cannot keep a fence open.
   logic [NumRdTrk-1:0] rd_epoch_q;
   logic [1:0][RdTrkW:0] epoch_cnt_q;
   logic epoch_q;
@@ -669,20 +713,15 @@ module svr_hif_disp
   logic [NumEng-1:0] fence_queued_q;
   logic [NumEng-1:0] fence_done_q;
   logic count_up;
-  logic count_down_comp;
-  logic count_down_err;
   logic fence_drained;
   logic [NumEng-1:0] fence_next;
 
-  assign count_up        = d2_go && !d2_wr_q && !rd_counted_q[d2_idx_q];
-  assign count_down_comp = rd_comp_valid_i && rd_counted_q[rd_comp_idx_i];
-  assign count_down_err  = decerr_rd_o && rd_counted_q[d2_idx_q];
-  assign fence_drained   = fence_active_q && epoch_cnt_q[fence_epoch_q] == '0;
-  assign fence_next      = fence_queued_q | fence_req_i;
+  assign count_up      = d2_go && !d2_wr_q;
+  assign fence_drained = fence_active_q && epoch_cnt_q[fence_epoch_q] == '0;
+  assign fence_next    = fence_queued_q | fence_req_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_counted_q   <= '0;
       rd_epoch_q     <= '0;
       epoch_cnt_q    <= '0;
       epoch_q        <= 1'b0;
@@ -695,18 +734,11 @@ module svr_hif_disp
       for (int unsigned e = 0; e < 2; e++) begin
         epoch_cnt_q[e] <= epoch_cnt_q[e]
                         + (RdTrkW + 1)'(count_up && epoch_q == e[0])
-                        - (RdTrkW + 1)'(count_down_comp && rd_epoch_q[rd_comp_idx_i] == e[0])
-                        - (RdTrkW + 1)'(count_down_err && rd_epoch_q[d2_idx_q] == e[0]);
-      end
-      if (count_down_comp) begin
-        rd_counted_q[rd_comp_idx_i] <= 1'b0;
-      end
-      if (count_down_err) begin
-        rd_counted_q[d2_idx_q] <= 1'b0;
+                        - (RdTrkW + 1)'(rd_end[0] && rd_epoch_q[rd_end_idx_i[0]] == e[0])
+                        - (RdTrkW + 1)'(rd_end[1] && rd_epoch_q[rd_end_idx_i[1]] == e[0]);
       end
       if (count_up) begin
-        rd_counted_q[d2_idx_q] <= 1'b1;
-        rd_epoch_q[d2_idx_q]   <= epoch_q;
+        rd_epoch_q[d2_idx_q] <= epoch_q;
       end
 
       fence_done_q <= fence_drained ? fence_eng_q : '0;

@@ -26,7 +26,8 @@ module svr_hif_grant
   /* verilator lint_off UNUSEDSIGNAL */  // the index is used instead
   logic [NumPart-1:0] part_gnt;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic prefer_wr_q;
+  logic [NumPart-1:0] prefer_wr_q;
+  logic [NumPart-1:0] pick_wr;
 
   // ==========================================================================
   // Partition: in-share requests round robin, else excess ones
@@ -56,15 +57,23 @@ module svr_hif_grant
   );
 
   // ==========================================================================
-  // Class: reads and writes alternate where a partition has both
+  // Class: reads and writes alternate within each partition
   // ==========================================================================
-  assign wr_o = wr_req_i[part_o] && (prefer_wr_q || !rd_req_i[part_o]);
+  // One preference per partition. A shared bit can be flipped by other
+  // partitions between two grants of one, which then always gets one class.
+  always_comb begin
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      pick_wr[p] = wr_req_i[p] && (prefer_wr_q[p] || !rd_req_i[p]);
+    end
+  end
+
+  assign wr_o = pick_wr[part_o];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prefer_wr_q <= 1'b0;
+      prefer_wr_q <= '0;
     end else if (ack_i && valid_o) begin
-      prefer_wr_q <= !wr_o;
+      prefer_wr_q[part_o] <= !wr_o;
     end
   end
 

@@ -40,7 +40,7 @@ module svr_hif_pool
   logic [NumPart-1:0][CntW-1:0] used_q;
   logic [NumPart-1:0][CntW-1:0] used_d;
   logic [NumPart-1:0][CntW-1:0] deficit;
-  logic [NumPart-1:0][CntW-1:0] others_q;
+  logic [NumPart-1:0][CntW+PartW-1:0] others_q;
   logic [CntW+PartW-1:0] deficit_sum;
   logic grant;
   logic [CntW-1:0] release_cnt;
@@ -255,7 +255,7 @@ module svr_hif_pool
       delta_sum_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NumPart; p++) begin
-        others_q[p] <= CntW'(deficit_sum - (CntW + PartW)'(deficit[p]));
+        others_q[p] <= deficit_sum - (CntW + PartW)'(deficit[p]);
       end
       delta_q     <= delta_d;
       delta_sum_q <= delta_sum_d;

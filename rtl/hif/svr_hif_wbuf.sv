@@ -235,6 +235,7 @@ module svr_hif_wbuf
   // ==========================================================================
   logic [HostIdW-1:0] out_id_q;
   svr_resp_e out_resp_q;
+  logic [WrTrkW-1:0] out_idx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -248,6 +249,7 @@ module svr_hif_wbuf
     if (pop) begin
       out_id_q   <= pop_id;
       out_resp_q <= bresp_q[pick_idx];
+      out_idx_q  <= pick_idx;
     end
   end
 
@@ -259,10 +261,10 @@ module svr_hif_wbuf
   // Releases
   // ==========================================================================
   // A retired line frees its tracker at once unless it holds its burst,
-  // which is freed when its B response leaves.
+  // which is freed at the B handshake.
   assign free_valid_o[0] = ret_valid_i && !is_owner_q[ret_idx_i];
   assign free_idx_o[0]   = ret_idx_i;
-  assign free_valid_o[1] = pop;
-  assign free_idx_o[1]   = pick_idx;
+  assign free_valid_o[1] = out_valid_q && b_ready_i;
+  assign free_idx_o[1]   = out_idx_q;
 
 endmodule
