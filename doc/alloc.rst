@@ -28,8 +28,8 @@ Port                           Dir  Type                                        
 ``csr_alloc_bank_lsb_i``       in   ``logic [5:0]``                             address bit that selects the chunk half
 ``alloc_mdc_frame_valid_o``    out  ``logic [NumPart-1:0]``                     growth frame offered to partition *p*
 ``alloc_mdc_frame_o``          out  ``logic [NumPart-1:0][ChunkPtrW-1:0]``      the offered frame
-``mdc_alloc_frame_take_i``     in   ``logic``                                   the offer of ``mdc_alloc_frame_part_i`` is
-                                                                                taken in this cycle
+``mdc_alloc_frame_take_i``     in   ``logic``                                   the offer of ``mdc_alloc_frame_part_i``
+                                                                                shown in the previous cycle was taken
 ``mdc_alloc_frame_part_i``     in   ``logic [PartW-1:0]``
 ``eng_alloc_req_valid_i``      in   ``logic [NumEng-1:0]``                      one entry per request
 ``eng_alloc_req_ready_o``      out  ``logic [NumEng-1:0]``
@@ -67,8 +67,11 @@ Port                           Dir  Type                                        
 =============================  ===  ==========================================  ===========================================
 
 The status outputs, the avail outputs, ``alloc_tier_freed_o`` and the wake
-are registered, so they follow their inputs by one cycle. Every ready and valid output is low while
-``rst_ni`` is low and in the first cycle after it rises.
+are registered, so they follow their inputs by one cycle. The offers are
+selected from registers of the frame pool. ``free_ready_o`` depends on
+``free_valid_i`` through the arbiter of the free intake and on its
+registers, never on the state of a pool. Every ready and valid output is
+low while ``rst_ni`` is low and in the first cycle after it rises.
 
 3 Stacks and top buffer
 =======================
@@ -174,6 +177,12 @@ pop or push. It moves one entry per cycle from the shared list to a
 partition with *x* > 0, or from a partition with *x* < 0 to the shared
 list, within one chunk half, round-robin over the partitions.
 
+In the frame pool a stack whose top is offered in a cycle (section 5) keeps
+that top through the cycle. No other source pops it, and no engine
+allocation is made for a partition with an offer. A free onto it is written
+under the top entry, which moves up one place, and a range entry or a
+rebalancer move onto it waits.
+
 All counters change in the cycle of the pop or push. *x* and *A* change by
 at most four per cycle, and the change is worked out from the sign and the
 low values of *x* of the (at most two) partitions involved. Reservation
@@ -187,10 +196,13 @@ A free of partition *p* goes to the own list when *u* ≤ *R* before it, and
 to the shared list otherwise, in the half of the pointer. A free to a
 stopped own list goes to the shared list, and a free to a stopped shared
 list is counted lost by that stack. A free never fails and never waits for
-a quota. A range push (``csr_alloc_push_i``) pushes ``count`` entries, one
-per cycle, to list ``list``: for frames the pointers (``base`` + *i*)·8, for
-chunks ``base`` + *i*, each chunk to the half of its address. A list above
-16 is taken as the shared list. The push changes no use counter.
+a quota. The free intake holds two requests per pool, the one draining and
+the next, and accepts a request while the second register is empty, so it
+drains one entry per cycle with single-entry frees. A range push
+(``csr_alloc_push_i``) pushes ``count`` entries, one per cycle, to list
+``list``: for frames the pointers (``base`` + *i*)·8, for chunks ``base`` +
+*i*, each chunk to the half of its address. A list above 16 is taken as the
+shared list. The push changes no use counter.
 
 5 Growth frame offers
 =====================
@@ -198,26 +210,37 @@ chunks ``base`` + *i*, each chunk to the half of its address. A list above
 For each partition the frame pool registers, every cycle, the stack a
 growth allocation would pop and whether the plan allows it.
 ``alloc_mdc_frame_valid_o[p]`` is that flag and the stack's top flop being
-valid, and ``alloc_mdc_frame_o[p]`` is the top flop itself, so an offer
-always shows the current top even while frees are pushed onto it. The flag
-is cleared for one cycle after any allocation, free or move of the
-partition, and, for shared offers, after any cycle that lowered *A*. One
-frame can be offered to several partitions at once. A take is applied in
-the cycle it arrives, ahead of every engine pop, so the first partition to
-take it gets it, and the pop invalidates the top flop for the others.
+valid, and ``alloc_mdc_frame_o[p]`` is the top flop itself. The flag is
+cleared for one cycle after any allocation, free or move of the partition,
+and, for shared offers, after any cycle that lowered *A*. One frame can be
+offered to several partitions at once.
+
+The modify slot decides on the offers of cycle *t* and reports its take
+from a register in cycle *t* + 1, when the frame pool pops the stack it
+offered to that partition in cycle *t*. In cycle *t* the pool keeps the
+offered entry on top of its stack and allocates nothing else for that
+partition (section 4), whether or not the offer is taken, so the popped
+entry is the one written into the descriptor and the plan of cycle *t*
+still holds. In cycle *t* + 1 the pool still shows the taken frame, and the
+modify slot must not take the offer of the taken partition nor any offer of
+the taken frame. A take is applied ahead of every engine pop, also in the
+first cycle of a recomputation or a sync, which are the only ones it can
+meet.
+
+A pop or push that is held back by an offer (section 4) hides that
+stack's offers from the next cycle on, for as long as it still waits, and
+an engine request held back by its partition's offer hides that offer the
+same way, so the offers never starve the other sources.
 
 An offer drops while its top flop is refreshed or filled, for a cycle after
-each event, and during a recomputation, although a frame is still free for
-the partition. ``alloc_tier_freed_o[p]`` is therefore a separate registered
-level that is high while the plan serves a growth allocation of *p*
-(section 4), whatever the state of the top flops. It holds its value during
-a recomputation. The tiering unit refuses a parked first write only while it
-is low, and a frame freed to *p* raises it whenever the free makes a growth
-frame available. An offer is never valid while the level is low.
-
-Note that ``mdc_alloc_frame_take_i`` and ``mdc_alloc_frame_part_i`` reach
-the pop select and the engine grant of the frame pool in the same cycle.
-They should come from flops in ``svr_mdc``.
+each event, while it is hidden, and during a recomputation, although a
+frame is still free for the partition. ``alloc_tier_freed_o[p]`` is
+therefore a separate registered level that is high while the plan serves a
+growth allocation of *p* (section 4), whatever the state of the top flops.
+It holds its value during a recomputation. The tiering unit refuses a
+parked first write only while it is low, and a frame freed to *p* raises it
+whenever the free makes a growth frame available. An offer is never valid
+while the level is low.
 
 6 Configuration changes
 =======================
@@ -227,9 +250,11 @@ start a recomputation of that pool. The pool stops its pops and pushes, and
 in ``NumPart`` + 5 cycles (21) it recaptures the configuration, recomputes
 the counters from the use and the stack depths, and sums the owed counts
 one partition per cycle. Requests and frees wait meanwhile, offers are low
-and transfers already in flight complete. This keeps every wide add in its
-own cycle, and the counters are exact whenever no recomputation runs (the
-checker asserts it).
+and transfers already in flight complete. A frame take for an offer of the
+cycle before the recomputation is applied in its first cycle, before the
+depths and the use are read. This keeps every wide add in its own cycle,
+and the counters are exact whenever no recomputation runs (the checker
+asserts it).
 
 7 Sync
 ======
@@ -248,10 +273,12 @@ entries at entries 0 to ``count`` − 1.
 A fill, spill or sync write answered with an error stops that stack. Every
 entry it still holds, in DRAM and on chip, is counted in its lost count,
 its depth becomes 0, allocations find it empty, and frees to it are
-redirected as above. The first error of a cycle is queued for the log with
-the DRAM byte address of the line (a queue of four per pool, and a report
-that finds the queue full is dropped). For each pool, free plus charged plus
-lost entries equal the entries pushed, in every cycle.
+redirected as above. A frame take whose offer was shown in the cycle the
+stack stopped still pops that entry, which then leaves the lost count. The
+first error of a cycle is queued for the log with the DRAM byte address of
+the line (a queue of four per pool, and a report that finds the queue full
+is dropped). For each pool, free plus charged plus lost entries equal the
+entries pushed, in every cycle.
 
 9 Bounds
 ========
@@ -283,21 +310,23 @@ lane acceptance was 167 cycles (``spill_fill``).
 ===============
 
 The unit testbench (``dv/alloc``) drives both engines, three free sources,
-frame takes, range pushes and syncs, and answers the lane from a DRAM model
-with random latency (4 to 60 cycles unless stated), random acceptance,
-responses in any order, foreign broadcasts, and one-shot read or write
-errors per stack. Its model keeps the set of free entries per pool and the
-use per partition, with no list membership. It checks every handout (the
-entry is free, a chunk is in the requested half, and the plan allows it),
-every refusal, every offer cycle, and after each sync the DRAM stacks entry
-by entry against the free set, the halves of chunk stacks, the use counters
-and conservation. A refusal is confirmed when, with no free in flight
-applied, the plan refuses it or, for a chunk, the requested half holds no
-more free entries than the reservation deficits of all partitions. A chunk
-half can also be refused for a few cycles while an own list holds a surplus
-that the rebalancer has not yet moved out. The model cannot see this, and
-the random tests keep enough shared entries in each half that it is not
-reached. The following table lists the tests (``make test-alloc_<name>``).
+frame takes (chosen on one cycle's offers and reported in the next, as the
+modify slot does), range pushes and syncs, and answers the lane from a DRAM
+model with random latency (4 to 60 cycles unless stated), random
+acceptance, responses in any order, foreign broadcasts, and one-shot read
+or write errors per stack. Its model keeps the set of free entries per pool
+and the use per partition, with no list membership. It checks every handout
+(the entry is free, a chunk is in the requested half, and the plan allows
+it), every refusal, every offer cycle, and after each sync the DRAM stacks
+entry by entry against the free set, the halves of chunk stacks, the use
+counters and conservation. A refusal is confirmed when, with no free in
+flight applied, the plan refuses it or, for a chunk, the requested half
+holds no more free entries than the reservation deficits of all partitions.
+A chunk half can also be refused for a few cycles while an own list holds a
+surplus that the rebalancer has not yet moved out. The model cannot see
+this, and the random tests keep enough shared entries in each half that it
+is not reached. The following table lists the tests (``make
+test-alloc_<name>``).
 
 ================  ==============================================================================
 Test              Checks
@@ -321,23 +350,30 @@ offer             offers only when a growth frame can be taken, one frame per ta
                   offer
 reset             reset in mid-traffic, readies low in reset, then a clean run
 random_err        random traffic with read and write errors injected on busy stacks
+take_stop         a take whose offer was shown in the cycle its stack stopped pops that entry,
+                  which leaves the lost count
 ================  ==============================================================================
 
 The bound checkers assert handshake stability, one response per request,
-one offer per take, offers only while a growth frame is free, readies low
-in reset, the stack shape (depth equals
-DRAM lines times 16 plus entries on chip, a top flop exactly when entries
-are on chip or a refresh is under way), conservation per pool, allocation
-only below the quota or the reservation, exact counters outside a
-recomputation, shared allocations only with *A* > 0, chunk pops only from
-the requested half, and ownership of one tracked entry.
+one offer per take, a take only of an offer of the cycle before and not of
+the partition or frame taken just before it, the popped entry equal to the
+taken offer, an offered top kept through a free written under it and no
+other pop or push of an offered stack, offers only while a growth frame is
+free, readies low in reset, the stack shape (depth equals DRAM lines times
+16 plus entries on chip, a top flop exactly when entries are on chip or a
+refresh is under way), conservation per pool, allocation only below the
+quota or the reservation, exact counters outside a recomputation, shared
+allocations only with *A* > 0, chunk pops only from the requested half, and
+ownership of one tracked entry.
 
 The SymbiYosys proof (``formal/alloc``, ``bash formal/alloc/run_alloc_formal.sh``)
 runs one frame pool at two partitions, one engine, 3-bit entries (eight
 entries) and two-entry lines, with a lane model that holds one read and one
 write, answers them at any time with any response, and keeps written lines.
 The environment frees only entries it holds, pushes each entry once, takes
-only valid offers and keeps the configuration constant with *R* + *H* ≤ *Q*.
+only valid offers, reports each take one cycle later, never takes the offer
+of the partition or frame taken in the cycle before, and keeps the
+configuration constant with *R* + *H* ≤ *Q*.
 It asserts that every handed-out entry was pushed and is not held, that no
 entry is handed out twice in a cycle, conservation, use within quota, and
 that a frame is offered only while a growth frame is free.

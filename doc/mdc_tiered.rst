@@ -28,7 +28,8 @@ Port                            Dir   Type                            Meaning
 ``alloc_mdc_frame_valid_i``     in    ``logic [NumPart-1:0]``         growth frame offered to partition *p*
 ``alloc_mdc_frame_i``           in    ``logic [NumPart-1:0][26:0]``   the offered frame (first chunk pointer)
 ``mdc_alloc_frame_take_o``      out   ``logic``                       the modify slot took the offer of
-                                                                      ``mdc_alloc_frame_part_o`` this cycle
+                                                                      ``mdc_alloc_frame_part_o`` shown in the
+                                                                      cycle before
 ``mdc_alloc_frame_part_o``      out   ``logic [PartW-1:0]``           partition of the take
 ``mdc_alloc_free_valid_o``      out   ``logic``                       free of a cleared page's storage or of a
                                                                       frame found all zero by ``LopAge``
@@ -56,10 +57,13 @@ Port                            Dir   Type                            Meaning
                                                                       clear was not applied
 ==============================  ====  ==============================  ===========================================
 
-The frame take and the append are combinational from the modify slot,
-because the frame offer and the ring room they consume hold only for the
-cycle in which they are shown. The engine response, the promotion and
-repack requests and the force pulse leave one cycle after the decision.
+The append is combinational from the modify slot, because the ring room it
+consumes holds only for the cycle in which it is shown. The frame take, the
+engine response, the promotion and repack requests and the force pulse
+leave one cycle after the decision. ``svr_alloc`` keeps an offered frame
+for the take of the next cycle and still shows it in that cycle, so the
+modify slot treats the offer of the partition that just took a frame, and
+every offer of that frame, as absent for one cycle.
 ``mdc_hif_wake_o`` pulses one cycle after every commit and abort, as well as
 at every MSHR release.
 

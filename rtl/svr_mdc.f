@@ -9,4 +9,5 @@ rtl/mdc/svr_mdc_lock.sv
 rtl/mdc/svr_mdc_issue.sv
 rtl/mdc/svr_mdc_hit.sv
 rtl/mdc/svr_mdc_mod.sv
+rtl/mdc/svr_mdc_cache.sv
 rtl/mdc/svr_mdc.sv

@@ -1,4 +1,5 @@
 rtl/mdc/svr_mdc_chk.sv
+rtl/mdc/svr_mdc_cache_chk.sv
 rtl/mdc/svr_mdc_data_chk.sv
 rtl/mdc/svr_mdc_mshr_chk.sv
 rtl/mdc/svr_mdc_wb_chk.sv

@@ -498,32 +498,43 @@ module tb_alloc;
   // ==========================================================================
   // Frame takes by the modify slot
   // ==========================================================================
-  int take_pct = 0;
-  int offer_seen = 0;
-  bit take_manual = 1'b0;     // a test drives the take itself
+  // As in svr_mdc, a take is chosen on the offers of one cycle and shown to
+  // svr_alloc in the next. In the cycle a take is shown, the offers of its
+  // partition and of its frame are not taken.
+  int   take_pct = 0;
+  int   take_only = -1;       // a test takes every offer this partition may take
+  int   take_parts[NumPart];
+  int   offer_seen = 0;
+  bit   pick = 1'b0;
+  int   pick_part = 0;
+  ptr_t taken_ptr = '0;
+
+  function automatic bit offer_visible(input int p);
+    return offer_valid[p] && !(take && (int'(take_part) == p || offer[p] == taken_ptr));
+  endfunction
 
   always @(negedge clk) begin
-    if (!take_manual) begin
-      take      <= 1'b0;
-      take_part <= '0;
-    end
-    if (rst_n && take_pct > 0 && $urandom_range(99) < take_pct) begin
+    pick = 1'b0;
+    if (rst_n && take_only >= 0) begin
+      pick      = offer_visible(take_only);
+      pick_part = take_only;
+    end else if (rst_n && take_pct > 0 && $urandom_range(99) < take_pct) begin
       int start;
       start = $urandom_range(NumPart - 1);
       for (int i = 0; i < NumPart; i++) begin
         int p;
         p = (start + i) % NumPart;
-        if (offer_valid[p]) begin
-          take      <= 1'b1;
-          take_part <= PartW'(p);
+        if (offer_visible(p)) begin
+          pick      = 1'b1;
+          pick_part = p;
           break;
         end
       end
     end
   end
 
-  // A take is recorded at the clock edge and applied to the model at the
-  // next falling edge, after the engine responses of that edge.
+  // A pick is applied to the model at the next falling edge, after the
+  // engine responses of the edge that ends its cycle.
   bit   take_seen = 1'b0;
   int   take_seen_part;
   ptr_t take_seen_ptr;
@@ -531,7 +542,7 @@ module tb_alloc;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < NumPart; p++) begin
-        if (offer_valid[p]) begin
+        if (offer_visible(p)) begin
           offer_seen++;
           if (!m_free[PoolFrame].exists(offer[p])) begin
             fail($sformatf("offer to %0d of frame %h that is not free", p, offer[p]));
@@ -539,13 +550,22 @@ module tb_alloc;
           if (!rule_ok(PoolFrame, p, 1'b1, 1'b1)) fail($sformatf("offer to %0d beyond its rules", p));
         end
       end
-      if (take) begin
-        if (!offer_valid[take_part]) fail("tb took an offer that was not valid");
+      if (pick) begin
         take_seen      = 1'b1;
-        take_seen_part = int'(take_part);
-        take_seen_ptr  = offer[take_part];
+        take_seen_part = pick_part;
+        take_seen_ptr  = offer[pick_part];
       end
     end
+    take      <= rst_n && pick;
+    take_part <= PartW'(pick_part);
+    taken_ptr <= offer[pick_part];
+  end
+
+  // takes that pop a stack stopped in the cycle of their offer
+  int take_stop_hits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_frame.u_stack.pop_lost_s != '0) take_stop_hits++;
   end
 
   always @(negedge clk) begin
@@ -557,6 +577,7 @@ module tb_alloc;
       model_alloc(PoolFrame, take_seen_part, 1'b1, 1'b0, 1'b1, take_seen_ptr, "take");
       held_push(PoolFrame, take_seen_part, r);
       m_takes++;
+      take_parts[take_seen_part]++;
     end
   end
 

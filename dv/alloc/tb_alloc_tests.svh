@@ -459,35 +459,19 @@ task automatic test_offer();
   push_range(1'b0, 0, 'h100, 5);
   push_range(1'b0, ListShared, 'h200, 6);
   wait_idle();
-  take_manual = 1'b1;
   if (!offer_valid[0] || !offer_valid[1] || |offer_valid[NumPart-1:2]) fail("offer vector");
   if (frame_free[1:0] != 2'b11 || |frame_free[NumPart-1:2]) fail("free growth frame vector");
   // partition 1 takes until its offer stays low
-  n = 0;
-  for (int c = 0; c < 400; c++) begin
-    @(negedge clk);
-    if (offer_valid[1]) begin
-      take = 1'b1;
-      take_part = PartW'(1);
-      n++;
-    end
-    @(posedge clk);
-    #1 take = 1'b0;
-  end
-  expect_count(6, n, "partition 1 takes");
-  n = 0;
-  for (int c = 0; c < 400; c++) begin
-    @(negedge clk);
-    if (offer_valid[0]) begin
-      take = 1'b1;
-      take_part = PartW'(0);
-      n++;
-    end
-    @(posedge clk);
-    #1 take = 1'b0;
-  end
-  expect_count(5, n, "partition 0 takes");
-  take_manual = 1'b0;
+  n = take_parts[1];
+  take_only = 1;
+  repeat (400) @(posedge clk);
+  take_only = -1;
+  expect_count(6, take_parts[1] - n, "partition 1 takes");
+  n = take_parts[0];
+  take_only = 0;
+  repeat (400) @(posedge clk);
+  take_only = -1;
+  expect_count(5, take_parts[0] - n, "partition 0 takes");
   wait_idle();
   if (|offer_valid) fail("offer with no frame left");
   if (|frame_free) fail("growth frame free with no frame left");
@@ -525,6 +509,46 @@ task automatic test_offer();
   wait_idle(200);
   do_sync();
   read_stacks(1'b1);
+endtask
+
+// A take whose offer was shown in the cycle its stack stopped pops that
+// entry, which leaves the lost count. Whether the stop meets a shown offer
+// depends on the lane latency, so the attempts repeat until one does.
+task automatic test_take_stop();
+  int count;
+  int takes0;
+  m_exact = 1'b0;
+  for (int attempt = 0; attempt < 40 && take_stop_hits == 0; attempt++) begin
+    if (attempt > 0) begin
+      @(negedge clk);
+      rst_n = 1'b0;
+      m_pend.delete();
+      dram.delete();
+      init_cfg();
+      reset_dut();
+    end
+    set_part(1, 300, 0, 0, 0);
+    count        = 28 + attempt % 8;
+    takes0       = take_parts[1];
+    wr_err_stack = ListShared;
+    take_only    = 1;
+    push_range(1'b0, ListShared, 'h200, count);
+    repeat (400) @(posedge clk);
+    take_only = -1;
+    if (err_log.size() == 0) fail("setup: no spill error");
+    err_log.delete();
+    err_addr.delete();
+    @(negedge clk);
+    sel = StackW'(ListShared);
+    repeat (3) @(posedge clk);
+    if (sel_count != 0) fail("stopped stack still holds entries");
+    if (int'(sel_lost) != count - (take_parts[1] - takes0)) begin
+      fail($sformatf("attempt %0d: %0d lost, %0d pushed, %0d taken", attempt, sel_lost, count,
+                     take_parts[1] - takes0));
+    end
+  end
+  if (take_stop_hits == 0) fail("no take met the stop of its stack");
+  $display("take_stop: %0d takes from a stack stopped in the cycle of the offer", take_stop_hits);
 endtask
 
 // Reset in mid traffic, then a clean run
@@ -621,3 +645,4 @@ end
 `SVR_ALLOC_TEST("alloc_offer",       test_offer())
 `SVR_ALLOC_TEST("alloc_reset",       test_reset())
 `SVR_ALLOC_TEST("alloc_random_err",  test_random_err())
+`SVR_ALLOC_TEST("alloc_take_stop",   test_take_stop())

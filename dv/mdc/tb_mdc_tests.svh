@@ -558,7 +558,7 @@
     repeat (2) @(posedge clk);
     send_op(LopRead, line_of(6, 8), 0, '0);
     repeat (20) @(posedge clk);
-    if (u_dut.u_wb.valid_q[1] !== 1'b1 || u_dut.u_wb.line_q[1] != x) begin
+    if (u_dut.u_cache.u_wb.valid_q[1] !== 1'b1 || u_dut.u_cache.u_wb.line_q[1] != x) begin
       fail("setup: older copy not in write-back entry 1");
     end
 
@@ -575,7 +575,7 @@
       flush(1'b0, x, x);
     join_none
     repeat (30) @(posedge clk);
-    if (u_dut.u_wb.valid_q[0] !== 1'b1 || u_dut.u_wb.line_q[0] != x) begin
+    if (u_dut.u_cache.u_wb.valid_q[0] !== 1'b1 || u_dut.u_cache.u_wb.line_q[0] != x) begin
       fail("setup: newer copy not in write-back entry 0");
     end
     msch_ready_pct = 100;
@@ -973,6 +973,7 @@
   `SVR_MDC_TEST("mdc_stall_same_page",    test_stall_same_page())
   `SVR_MDC_TEST("mdc_tier_place",         test_tier_place())
   `SVR_MDC_TEST("mdc_tier_frame_claim",   test_tier_frame_claim())
+  `SVR_MDC_TEST("mdc_tier_take_hide",     test_tier_take_hide())
   `SVR_MDC_TEST("mdc_tier_capfail_page",  test_tier_capfail_page())
   `SVR_MDC_TEST("mdc_tier_engine",        test_tier_engine())
   `SVR_MDC_TEST("mdc_tier_commit_poison", test_tier_commit_poison())

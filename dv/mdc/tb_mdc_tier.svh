@@ -690,6 +690,103 @@
     $display("tier_frame_claim: %0d outputs, %0d NACKs", outputs, nacks);
   endtask
 
+  // Two first writes back to back. svr_alloc still shows the frame of the
+  // first take in the next cycle, so the second write ignores the offer of
+  // the first one's partition and every offer of its frame, and takes an
+  // offer of another frame.
+  task automatic t_take_pair(input svr_cop_t first, input svr_cop_t second,
+                             input bit second_takes, input string what);
+    t_exp_t      e0;
+    t_exp_t      e1;
+    int unsigned p0;
+    int unsigned p1;
+    int unsigned takes0;
+    int unsigned takes1;
+    int unsigned forces1;
+    int unsigned start;
+    p0      = int'(first.lop.part);
+    p1      = int'(second.lop.part);
+    e0      = t_model(first, tm[first.lop.desc_line], 1'b0, 1'b0);
+    e1      = t_model(second, tm[second.lop.desc_line], 1'b0, 1'b0);
+    takes0  = take_count.exists(p0) ? take_count[p0] : 0;
+    takes1  = take_count.exists(p1) ? take_count[p1] : 0;
+    forces1 = force_count.exists(p1) ? force_count[p1] : 0;
+    if (!e0.take || !e1.take) fail({what, ": setup, both writes would take a frame alone"});
+    fork
+      begin
+        do @(negedge clk); while (!t_in_slot(int'(first.lop.trk)));
+        @(negedge clk);
+        if (!t_in_slot(int'(second.lop.trk))) fail({what, ": setup, writes not back to back"});
+      end
+      begin
+        send(first);
+        send(second);
+      end
+    join
+    start = cycle;
+    while (!(t_mop.exists(int'(first.lop.trk)) || t_nack.exists(int'(first.lop.trk))) ||
+           !(t_mop.exists(int'(second.lop.trk)) || t_nack.exists(int'(second.lop.trk)))) begin
+      @(posedge clk);
+      if (cycle - start > 2000) fail({what, ": no answer"});
+    end
+    repeat (3) @(posedge clk);
+    if (!t_mop.exists(int'(first.lop.trk)) || t_mop[int'(first.lop.trk)].desc != e0.d) begin
+      fail({what, ": first write did not take its frame"});
+    end
+    tm[first.lop.desc_line] = e0.d;
+    if (second_takes) begin
+      if (!t_mop.exists(int'(second.lop.trk)) || t_mop[int'(second.lop.trk)].desc != e1.d) begin
+        fail({what, ": second write did not take its frame"});
+      end
+      tm[second.lop.desc_line] = e1.d;
+    end else begin
+      if (!t_nack.exists(int'(second.lop.trk)) ||
+          t_nack[int'(second.lop.trk)].cause != NackFrame) begin
+        fail({what, ": second write not refused for a frame"});
+      end
+      if ((force_count.exists(p1) ? force_count[p1] : 0) != forces1 + 1) begin
+        fail({what, ": no force for the refused write"});
+      end
+    end
+    if (p0 != p1 && (take_count.exists(p0) ? take_count[p0] : 0) != takes0 + 1) begin
+      fail({what, ": takes of the first partition"});
+    end
+    if ((take_count.exists(p1) ? take_count[p1] : 0) !=
+        (p0 == p1 ? takes1 + 1 : takes1) + int'(second_takes)) begin
+      fail({what, ": takes of the second partition"});
+    end
+    t_mop.delete(int'(first.lop.trk));
+    t_nack.delete(int'(first.lop.trk));
+    t_mop.delete(int'(second.lop.trk));
+    t_nack.delete(int'(second.lop.trk));
+  endtask
+
+  task automatic test_tier_take_hide();
+    logic [MemLineW-1:0] fresh[6];
+    t_setup();
+    for (int i = 0; i < 6; i++) begin
+      fresh[i] = t_line(30 + i);
+      t_preset(fresh[i], '0);
+      t_host(LopRead, fresh[i], 0, 0, 4, "read that caches an empty page");
+    end
+    frame_valid[4] = 1'b1;
+    frame_valid[7] = 1'b1;
+    frame_valid[9] = 1'b1;
+    frame_ptr[4]   = ChunkPtrW'('h1000);
+    frame_ptr[7]   = ChunkPtrW'('h1000);
+    frame_ptr[9]   = ChunkPtrW'('h2000);
+    t_take_pair(t_op_trk(fresh[0], 4, 60), t_op_trk(fresh[1], 4, 61), 1'b0,
+                "same partition");
+    t_take_pair(t_op_trk(fresh[2], 4, 62), t_op_trk(fresh[3], 7, 63), 1'b0,
+                "same frame offered to another partition");
+    t_take_pair(t_op_trk(fresh[4], 4, 64), t_op_trk(fresh[5], 9, 65), 1'b1,
+                "another partition and frame");
+    frame_valid = '0;
+    flush();
+    foreach (tm[line]) if (mem_get(line) != tm[line]) fail($sformatf("DRAM descriptor %h", line));
+    $display("tier_take_hide: %0d outputs, %0d NACKs", outputs, nacks);
+  endtask
+
   // Page clear of a tiered page; the free is held off for a while to check
   // that done waits for it
   task automatic t_clear_check(input logic [MemLineW-1:0] line, input bit frees);
@@ -1162,7 +1259,7 @@
     end
     repeat (300) @(posedge clk);
     if (err_count[ErrDescWb] != 9) fail("setup: nine write-back errors");
-    if (!u_dut.u_wb.err_q[0]) fail("setup: the stuck entry is not the lowest");
+    if (!u_dut.u_cache.u_wb.err_q[0]) fail("setup: the stuck entry is not the lowest");
     // a dirty line of another set fails its write-back into a higher entry
     x = line_of(20, 0);
     wb_err_line[x] = 1;
@@ -1177,7 +1274,7 @@
       if (cycle - start > 3000) fail("the second write-back error was never handled");
     end
     repeat (200) @(posedge clk);
-    if (u_dut.u_wb.err_q != 8'h01) fail("the second write-back error was not taken");
+    if (u_dut.u_cache.u_wb.err_q != 8'h01) fail("the second write-back error was not taken");
     while (flush_busy) @(posedge clk);
     send_op(LopRead, x, 1, '0);
     quiesce();
@@ -1200,9 +1297,9 @@
 
   always @(posedge clk) begin
     if (flood_on && u_dut.s2_valid_q && u_dut.s2_req_q.kind == svr_mdc_pkg::KindEng &&
-        !u_dut.s2_req_q.replay && u_dut.lop.op == LopCopyRd && u_dut.hit && u_dut.hit_pend) begin
+        !u_dut.s2_req_q.replay && u_dut.lop.op == LopCopyRd && u_dut.u_cache.hit && u_dut.u_cache.hit_pend) begin
       copy_pend_seen++;
-      if (u_dut.u_hit.queue_full) copy_full_seen++;
+      if (u_dut.u_cache.u_hit.queue_full) copy_full_seen++;
     end
   end
 

@@ -13,8 +13,8 @@ module svr_alloc_fv
     input logic [NumEng-1:0]                 req_valid_i,
     input logic [NumEng-1:0][PartW-1:0]      req_part_i,
     input logic [NumEng-1:0]                 req_grow_i,
-    input logic                              take_i,
-    input logic [ PartW-1:0]                 take_part_i,
+    input logic                              pick_i,
+    input logic [ PartW-1:0]                 pick_part_i,
     input logic                              free_valid_i,
     input logic [ChunkPtrW-1:0]              free_ptr_i,
     input logic                              push_valid_i,
@@ -77,6 +77,11 @@ module svr_alloc_fv
   logic                                       err_valid;
   svr_err_t                                   err;
 
+  // take reported by the environment, one cycle after its offer
+  logic                 take_q;
+  logic [    PartW-1:0] take_part_q;
+  logic [ChunkPtrW-1:0] take_ptr_q;
+
   always_comb begin
     cfg             = '0;
     cfg.stack_shift = 5'd7;
@@ -104,8 +109,8 @@ module svr_alloc_fv
       .req_ready_o    (req_ready),
       .rsp_valid_o    (rsp_valid),
       .rsp_o          (rsp),
-      .take_i         (take_i),
-      .take_part_i    (take_part_i),
+      .take_i         (take_q),
+      .take_part_i    (take_part_q),
       .offer_valid_o  (offer_valid),
       .offer_o        (offer),
       .free_valid_i   (free_valid_i),
@@ -147,9 +152,23 @@ module svr_alloc_fv
   logic                         take_go;
   logic [ChunkPtrW-1:0]         take_ptr;
 
-  assign take_go   = take_i && offer_valid[take_part_i];
-  assign take_ptr  = offer[take_part_i];
+  // The environment takes an offer as the modify slot does: it owns the
+  // entry from the cycle of the offer and reports the take one cycle later.
+  assign take_go   = pick_i && offer_valid[pick_part_i];
+  assign take_ptr  = offer[pick_part_i];
   assign free_part = owner_q[free_ptr_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q      <= 1'b0;
+      take_part_q <= '0;
+      take_ptr_q  <= '0;
+    end else begin
+      take_q      <= take_go;
+      take_part_q <= pick_part_i;
+      take_ptr_q  <= take_ptr;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -170,7 +189,7 @@ module svr_alloc_fv
       end
       if (take_go) begin
         alloc_q[take_ptr] <= 1'b1;
-        owner_q[take_ptr] <= take_part_i;
+        owner_q[take_ptr] <= pick_part_i;
       end
       if (free_valid_i && free_ready) begin
         alloc_q[free_ptr_i] <= 1'b0;
@@ -320,7 +339,9 @@ module svr_alloc_fv
                    (push_valid_i && push_ptr_i == push_ptr_hold_q &&
                     push_list_i == push_list_hold_q));
   assume property (@(posedge clk_i) !rst_ni || !push_valid_i || !pushed_q[push_ptr_i]);
-  assume property (@(posedge clk_i) !rst_ni || !take_i || offer_valid[take_part_i]);
+  assume property (@(posedge clk_i) !rst_ni || !pick_i || offer_valid[pick_part_i]);
+  assume property (@(posedge clk_i) !rst_ni || !pick_i || !take_q ||
+                   (pick_part_i != take_part_q && take_ptr != take_ptr_q));
 
   // ==========================================================================
   // Properties

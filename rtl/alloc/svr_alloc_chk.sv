@@ -110,20 +110,30 @@ module svr_alloc_chk
   else $fatal(1, "%m: a_err_code");
 
   // ==========================================================================
-  // Frame offers: a take needs an offer, and the taken frame is not offered
-  // again in the next cycle
+  // Frame offers: a take reports an offer of the cycle before, the taken
+  // frame is not offered again, and the modify slot ignores the offers of
+  // the taken partition and frame in the cycle its take arrives
   // ==========================================================================
-  logic                 taken_q;
-  logic [ChunkPtrW-1:0] taken_frame_q;
-  logic                 offered_again;
+  logic [NumPart-1:0]                offer_valid_q;
+  logic [NumPart-1:0][ChunkPtrW-1:0] offer_q;
+  logic                              taken_q;
+  logic [  PartW-1:0]                taken_part_q;
+  logic [ChunkPtrW-1:0]              taken_frame_q;
+  logic                              offered_again;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      offer_valid_q <= '0;
+      offer_q       <= '0;
       taken_q       <= 1'b0;
+      taken_part_q  <= '0;
       taken_frame_q <= '0;
     end else begin
+      offer_valid_q <= alloc_mdc_frame_valid_o;
+      offer_q       <= alloc_mdc_frame_o;
       taken_q       <= mdc_alloc_frame_take_i;
-      taken_frame_q <= alloc_mdc_frame_o[mdc_alloc_frame_part_i];
+      taken_part_q  <= mdc_alloc_frame_part_i;
+      taken_frame_q <= offer_q[mdc_alloc_frame_part_i];
     end
   end
 
@@ -138,16 +148,22 @@ module svr_alloc_chk
 
   a_take_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mdc_alloc_frame_take_i |-> alloc_mdc_frame_valid_o[mdc_alloc_frame_part_i])
+    mdc_alloc_frame_take_i |-> offer_valid_q[mdc_alloc_frame_part_i])
   else $fatal(1, "%m: a_take_offered");
 
   a_one_offer_per_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) taken_q |-> !offered_again)
   else $fatal(1, "%m: a_one_offer_per_take");
 
+  a_take_not_hidden :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mdc_alloc_frame_take_i && taken_q |-> mdc_alloc_frame_part_i != taken_part_q &&
+                                          offer_q[mdc_alloc_frame_part_i] != taken_frame_q)
+  else $fatal(1, "%m: a_take_not_hidden");
+
   a_offer_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mdc_alloc_frame_take_i |-> alloc_mdc_frame_o[mdc_alloc_frame_part_i][2:0] == '0)
+    mdc_alloc_frame_take_i |-> offer_q[mdc_alloc_frame_part_i][2:0] == '0)
   else $fatal(1, "%m: a_offer_aligned");
 
   a_wake_rise :

@@ -21,19 +21,23 @@ module svr_alloc_free
 
   localparam int unsigned EntW = $clog2(ChunksPerPg);
 
-  logic [1:0]                 load;
+  logic [1:0]                 accept;
   logic [1:0][NumFreeSrc-1:0] gnt;
 
   for (genvar pool = 0; pool < 2; pool++) begin : g_pool
-    logic [NumFreeSrc-1:0]                  want;
-    logic [$clog2(NumFreeSrc)-1:0]          gnt_idx;
-    logic                                   gnt_any;
-    logic [   PartW-1:0]                    part_q;
-    logic [ChunksPerPg-1:0]                 mask_q;
-    logic [ChunksPerPg-1:0][ChunkPtrW-1:0]  ptr_q;
-    logic [    EntW-1:0]                    first;
-    logic [ChunksPerPg-1:0]                 mask_next;
-    logic                                   last;
+    logic [        NumFreeSrc-1:0]                want;
+    logic [$clog2(NumFreeSrc)-1:0]                gnt_idx;
+    logic                                         gnt_any;
+    logic [             PartW-1:0]                part_q;
+    logic [       ChunksPerPg-1:0]                mask_q;
+    logic [       ChunksPerPg-1:0][ChunkPtrW-1:0] ptr_q;
+    logic                                         next_valid_q;
+    logic [             PartW-1:0]                next_part_q;
+    logic [       ChunksPerPg-1:0]                next_mask_q;
+    logic [       ChunksPerPg-1:0][ChunkPtrW-1:0] next_ptr_q;
+    logic [              EntW-1:0]                first;
+    logic [       ChunksPerPg-1:0]                mask_next;
+    logic                                         drained;
 
     always_comb begin
       for (int unsigned s = 0; s < NumFreeSrc; s++) begin
@@ -53,10 +57,13 @@ module svr_alloc_free
       mask_next[first] = 1'b0;
     end
 
-    assign last = mask_next == '0;
+    assign drained = mask_q == '0 || (mask_next == '0 && entry_ready_i[pool]);
 
-    // The next free loads in the cycle the last entry of this one drains
-    assign load[pool] = gnt_any && (mask_q == '0 || (last && entry_ready_i[pool]));
+    // A free is accepted while the second register is empty, so that the
+    // ready seen by the sources comes from a register and not from the pool.
+    // It goes straight to the first register when that one drains in the
+    // same cycle, which keeps one entry per cycle for single-entry frees.
+    assign accept[pool] = gnt_any && !next_valid_q;
 
     svr_rr_arb #(
         .N(NumFreeSrc)
@@ -64,7 +71,7 @@ module svr_alloc_free
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .req_i      (want),
-        .ack_i      (load[pool]),
+        .ack_i      (accept[pool]),
         .gnt_o      (gnt[pool]),
         .gnt_idx_o  (gnt_idx),
         .gnt_valid_o(gnt_any)
@@ -72,15 +79,34 @@ module svr_alloc_free
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        mask_q <= '0;
-        part_q <= '0;
-        ptr_q  <= '0;
-      end else if (load[pool]) begin
-        mask_q <= free_i[gnt_idx].mask;
-        part_q <= free_i[gnt_idx].part;
-        ptr_q  <= free_i[gnt_idx].ptr;
-      end else if (entry_ready_i[pool] && mask_q != '0) begin
-        mask_q <= mask_next;
+        mask_q       <= '0;
+        part_q       <= '0;
+        ptr_q        <= '0;
+        next_valid_q <= 1'b0;
+        next_mask_q  <= '0;
+        next_part_q  <= '0;
+        next_ptr_q   <= '0;
+      end else begin
+        if (drained && next_valid_q) begin
+          mask_q       <= next_mask_q;
+          part_q       <= next_part_q;
+          ptr_q        <= next_ptr_q;
+          next_valid_q <= 1'b0;
+        end else if (drained && accept[pool]) begin
+          mask_q <= free_i[gnt_idx].mask;
+          part_q <= free_i[gnt_idx].part;
+          ptr_q  <= free_i[gnt_idx].ptr;
+        end else if (drained) begin
+          mask_q <= '0;
+        end else if (entry_ready_i[pool]) begin
+          mask_q <= mask_next;
+        end
+        if (accept[pool] && !drained) begin
+          next_valid_q <= 1'b1;
+          next_mask_q  <= free_i[gnt_idx].mask;
+          next_part_q  <= free_i[gnt_idx].part;
+          next_ptr_q   <= free_i[gnt_idx].ptr;
+        end
       end
     end
 
@@ -92,7 +118,7 @@ module svr_alloc_free
   always_comb begin
     free_ready_o = '0;
     for (int unsigned s = 0; s < NumFreeSrc; s++) begin
-      free_ready_o[s] = (load[0] && gnt[0][s]) || (load[1] && gnt[1][s]);
+      free_ready_o[s] = (accept[0] && gnt[0][s]) || (accept[1] && gnt[1][s]);
     end
   end
 

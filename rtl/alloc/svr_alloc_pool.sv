@@ -18,7 +18,7 @@ module svr_alloc_pool
     input logic rst_ni,
 
     // configuration
-    input svr_pool_cfg_t                              cfg_i,
+    input svr_pool_cfg_t                             cfg_i,
     input logic          [NumPart-1:0][PoolCntW-1:0] quota_i,
     input logic          [NumPart-1:0][PoolCntW-1:0] rsv_i,
     input logic          [        5:0]               bank_lsb_i,
@@ -31,9 +31,9 @@ module svr_alloc_pool
     output svr_arsp_t   [NumEng-1:0] rsp_o,
 
     // growth frame offers (frame pool)
-    input  logic                               take_i,
-    input  logic [  PartW-1:0]                 take_part_i,
-    output logic [NumPart-1:0]                 offer_valid_o,
+    input  logic                              take_i,
+    input  logic [  PartW-1:0]                take_part_i,
+    output logic [NumPart-1:0]                offer_valid_o,
     output logic [NumPart-1:0][ChunkPtrW-1:0] offer_o,
 
     // frees and range pushes, one entry per cycle
@@ -51,11 +51,11 @@ module svr_alloc_pool
     output logic sync_done_o,
 
     // status
-    output logic [NumPart-1:0][PoolCntW-1:0] used_o,
-    output logic [NumPart-1:0]               grow_avail_o,
-    output logic [PoolCntW-1:0]              avail_o,
-    output logic [ NumStk-1:0][PoolCntW-1:0] depth_o,
-    output logic [ NumStk-1:0][PoolCntW-1:0] lost_o,
+    output logic [ NumPart-1:0][PoolCntW-1:0] used_o,
+    output logic [ NumPart-1:0]               grow_avail_o,
+    output logic [PoolCntW-1:0]               avail_o,
+    output logic [  NumStk-1:0][PoolCntW-1:0] depth_o,
+    output logic [  NumStk-1:0][PoolCntW-1:0] lost_o,
 
     // line transfers
     output logic       xfer_valid_o,
@@ -73,38 +73,34 @@ module svr_alloc_pool
     output svr_err_t err_o
 );
 
-  typedef logic signed [AcctW-1:0] acct_t;
-  typedef logic signed [3:0] step_t;
-
   localparam int unsigned SharedBase = NumPart * NumHalf;
-  localparam int unsigned HoldSteps = NumPart + 5;
-  localparam int unsigned HoldW = $clog2(HoldSteps + 1);
   localparam int unsigned EngIdxW = NumEng > 1 ? $clog2(NumEng) : 1;
 
   // ==========================================================================
   // Stacks
   // ==========================================================================
-  logic                              pop;
-  logic        [  StkW-1:0]          pop_stk;
-  logic                              push;
-  logic        [  StkW-1:0]          push_stk;
-  logic        [ChunkPtrW-1:0]       push_data;
-  logic                              lost;
-  logic        [  StkW-1:0]          lost_stk;
-  logic        [NumStk-1:0]          top_valid;
-  logic        [NumStk-1:0][ChunkPtrW-1:0] top;
-  logic        [NumStk-1:0]          nonempty;
-  logic        [NumStk-1:0]          space;
-  logic        [NumStk-1:0]          stopped;
-  logic                              wr_busy;
-  logic                              stop_event;
-  logic                              stack_idle;
-  logic                              mirror;
-  logic                              mirror_done;
-  logic                              stack_err_valid;
-  logic        [  StkW-1:0]          stack_err_stk;
-  logic        [MemAddrW-1:0]        stack_err_addr;
-  logic                              sync_block;
+  logic                                pop;
+  logic [     StkW-1:0]                pop_stk;
+  logic                                push;
+  logic                                push_under;
+  logic [     StkW-1:0]                push_stk;
+  logic [ChunkPtrW-1:0]                push_data;
+  logic                                lost;
+  logic [     StkW-1:0]                lost_stk;
+  logic [   NumStk-1:0]                top_valid;
+  logic [   NumStk-1:0][ChunkPtrW-1:0] top;
+  logic [   NumStk-1:0]                nonempty;
+  logic [   NumStk-1:0]                space;
+  logic [   NumStk-1:0]                stopped;
+  logic                                wr_busy;
+  logic                                stop_event;
+  logic                                stack_idle;
+  logic                                mirror;
+  logic                                mirror_done;
+  logic                                stack_err_valid;
+  logic [     StkW-1:0]                stack_err_stk;
+  logic [ MemAddrW-1:0]                stack_err_addr;
+  logic                                sync_block;
 
   svr_alloc_stack #(
       .NumStk (NumStk),
@@ -118,6 +114,7 @@ module svr_alloc_pool
       .pop_i          (pop),
       .pop_stk_i      (pop_stk),
       .push_i         (push),
+      .push_under_i   (push_under),
       .push_stk_i     (push_stk),
       .push_data_i    (push_data),
       .lost_i         (lost),
@@ -156,24 +153,6 @@ module svr_alloc_pool
     return StkW'(SharedBase + (NumHalf > 1 ? 32'(half) : 0));
   endfunction
 
-  function automatic logic is_pos(input acct_t value);
-    return !value[AcctW-1] && value != '0;
-  endfunction
-
-  // Change of max(0, x) when x moves by step; the flags say x >= -1, 0, 1, 2
-  function automatic step_t owed_step(input logic ge_m1, input logic ge_0, input logic ge_1,
-                                      input logic ge_2, input step_t step);
-    step_t change;
-    unique case (step)
-      4'sd1:   change = ge_0 ? 4'sd1 : 4'sd0;
-      4'sd2:   change = ge_0 ? 4'sd2 : ge_m1 ? 4'sd1 : 4'sd0;
-      -4'sd1:  change = ge_1 ? -4'sd1 : 4'sd0;
-      -4'sd2:  change = ge_2 ? -4'sd2 : ge_1 ? -4'sd1 : 4'sd0;
-      default: change = 4'sd0;
-    endcase
-    return change;
-  endfunction
-
   // ==========================================================================
   // Chunk half of a pointer
   // ==========================================================================
@@ -189,49 +168,73 @@ module svr_alloc_pool
   endfunction
 
   // ==========================================================================
-  // Accounting state
+  // Accounting
   // ==========================================================================
-  logic  [NumPart-1:0][PoolCntW-1:0] used_q;
-  acct_t [NumPart-1:0]               mr_q;        // reservation less use
-  acct_t [NumPart-1:0]               mg_q;        // quota less headroom less use
-  acct_t [NumPart-1:0]               mq_q;        // quota less use
-  acct_t [NumPart-1:0]               x_q;         // reservation less use less own entries
-  acct_t                             a_q;         // shared entries less owed
-  logic  [NumPart-1:0][PoolCntW-1:0] rsv_q;
-  logic  [NumPart-1:0][PoolCntW-1:0] quota_q;
-  acct_t [NumPart-1:0]               qh_q;
-  acct_t [NumPart-1:0]               own_sum_q;
-  acct_t                             sh_sum_q;
-  acct_t                             acc_q;
-  logic                              hold_q;
-  logic  [  HoldW-1:0]               step_q;
+  logic                      hold;
+  logic        [NumPart-1:0] lt_rsv;
+  logic        [NumPart-1:0] le_rsv;
+  logic        [NumPart-1:0] grow_ok;
+  logic        [NumPart-1:0] quota_ok;
+  logic        [NumPart-1:0] x_ge_0;
+  logic        [NumPart-1:0] x_ge_1;
+  logic                      a_pos;
+  logic                      a_ge_0;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the offers of the frame pool only
+  logic                      a_drop;
+  logic                      pop_acct;
+  logic                      push_acct;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [  PartW-1:0] pop_part;
+  logic                      pop_own;
+  alloc_kind_e               pop_kind;
+  logic        [  PartW-1:0] push_part;
+  logic                      push_own;
+  logic                      push_lost;
 
-  logic [NumPart-1:0] lt_rsv;
-  logic [NumPart-1:0] le_rsv;
-  logic [NumPart-1:0] grow_ok;
-  logic [NumPart-1:0] quota_ok;
-  logic [NumPart-1:0] x_ge_m1;
-  logic [NumPart-1:0] x_ge_0;
-  logic [NumPart-1:0] x_ge_1;
-  logic [NumPart-1:0] x_ge_2;
-  logic               a_pos;
-  logic               a_ge_0;
+  // lane signals, driven below
+  logic                      take_go;
+  logic                      eng_pop;
+  logic                      reb_go;
+  logic                      free_go;
+  logic                      cmd_go;
+  logic                      free_to_own;
+  logic                      free_lost;
+  logic                      cmd_to_own;
+  logic                      cmd_lost;
+  logic        [  PartW-1:0] cmd_part;
 
-  always_comb begin
-    for (int unsigned p = 0; p < NumPart; p++) begin
-      lt_rsv[p]   = is_pos(mr_q[p]);
-      le_rsv[p]   = !mr_q[p][AcctW-1];
-      grow_ok[p]  = is_pos(mg_q[p]);
-      quota_ok[p] = is_pos(mq_q[p]);
-      x_ge_0[p]   = !x_q[p][AcctW-1];
-      x_ge_m1[p]  = x_ge_0[p] || &x_q[p];
-      x_ge_1[p]   = is_pos(x_q[p]);
-      x_ge_2[p]   = x_ge_0[p] && |x_q[p][AcctW-2:1];
-    end
-  end
-
-  assign a_pos  = is_pos(a_q);
-  assign a_ge_0 = !a_q[AcctW-1];
+  svr_alloc_acct #(
+      .NumHalf(NumHalf),
+      .Head   (Head)
+  ) u_acct (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .quota_i     (quota_i),
+      .rsv_i       (rsv_i),
+      .depth_i     (depth_o),
+      .stop_event_i(stop_event),
+      .pop_alloc_i (take_go || eng_pop),
+      .pop_move_i  (reb_go),
+      .pop_part_i  (pop_part),
+      .pop_own_i   (pop_own),
+      .push_free_i (free_go),
+      .push_range_i(cmd_go),
+      .push_part_i (push_part),
+      .push_own_i  (push_own),
+      .push_lost_i (push_lost),
+      .hold_o      (hold),
+      .used_o      (used_o),
+      .lt_rsv_o    (lt_rsv),
+      .le_rsv_o    (le_rsv),
+      .grow_ok_o   (grow_ok),
+      .quota_ok_o  (quota_ok),
+      .x_ge_0_o    (x_ge_0),
+      .x_ge_1_o    (x_ge_1),
+      .a_pos_o     (a_pos),
+      .a_ge_0_o    (a_ge_0),
+      .a_drop_o    (a_drop),
+      .avail_o     (avail_o)
+  );
 
   // ==========================================================================
   // Allocation plan
@@ -273,28 +276,63 @@ module svr_alloc_pool
   endfunction
 
   // ==========================================================================
+  // Offers held for the modify slot
+  // ==========================================================================
+  // The modify slot takes an offer in the cycle it is shown and reports the
+  // take one cycle later. In the cycle of an offer its entry stays on top of
+  // its stack and no engine may allocate for its partition, so the entry and
+  // the plan still hold when the take arrives. An operation held back this
+  // way hides the offer from the next cycle on, for as long as it waits.
+  logic        [NumPart-1:0]           offer_ok_q;
+  logic        [NumPart-1:0][StkW-1:0] offer_stk_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // constant in the chunk pool
+  alloc_kind_e [NumPart-1:0]           offer_kind_q;
+  logic        [ NumStk-1:0]           want_stk;
+  logic        [NumPart-1:0]           want_part;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [NumPart-1:0][StkW-1:0] shown_stk_q;
+  alloc_kind_e [NumPart-1:0]           shown_kind_q;
+  logic        [ NumStk-1:0]           hide_stk_q;
+  logic        [NumPart-1:0]           hide_part_q;
+  logic        [NumPart-1:0]           offer_valid;
+  logic        [ NumStk-1:0]           held_stk;
+
+  always_comb begin
+    held_stk = '0;
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      offer_valid[p] = IsChunk == 0 && offer_ok_q[p] && top_valid[offer_stk_q[p]] && !hold &&
+                       !sync_i && !hide_stk_q[offer_stk_q[p]] && !hide_part_q[p];
+      if (offer_valid[p]) begin
+        held_stk[offer_stk_q[p]] = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Pop lane: frame take, engine requests, rebalancer
   // ==========================================================================
   logic serve;
 
-  assign serve = !hold_q && !sync_i;
+  assign serve   = !hold && !sync_i;
+
+  // A take is applied whatever the state of the pool, because its frame is
+  // already written into a descriptor. Only the cycle after an offer can
+  // carry one, and that cycle is at most the first of a recomputation.
+  assign take_go = IsChunk == 0 && take_i;
 
   // engines
-  alloc_kind_e [NumEng-1:0]           eng_kind;
-  logic        [NumEng-1:0][StkW-1:0] eng_stk;
-  logic        [NumEng-1:0]           eng_can;
-  logic        [NumEng-1:0]           eng_gnt;
-  logic        [ EngIdxW-1:0]         eng_idx;
-  logic                               eng_any;
-  logic                               take_go;
-  logic        [NumPart-1:0][StkW-1:0] offer_stk_q;
-  alloc_kind_e [NumPart-1:0]          offer_kind_q;
-
-  assign take_go = IsChunk == 0 && take_i && serve;
+  alloc_kind_e [ NumEng-1:0]           eng_kind;
+  logic        [ NumEng-1:0][StkW-1:0] eng_stk;
+  logic        [ NumEng-1:0]           eng_want;
+  logic        [ NumEng-1:0]           eng_held;
+  logic        [ NumEng-1:0]           eng_can;
+  logic        [ NumEng-1:0]           eng_gnt;
+  logic        [EngIdxW-1:0]           eng_idx;
+  logic                                eng_any;
 
   // Chunk requests never fall back to the other half, which would put both
   // beats of a line crossing a chunk boundary in one bank.
-  logic [NumEng-1:0] eng_half;
+  logic        [ NumEng-1:0]           eng_half;
 
   always_comb begin
     for (int unsigned e = 0; e < NumEng; e++) begin
@@ -305,8 +343,10 @@ module svr_alloc_pool
                               x_ge_1[part], a_pos, a_ge_0, nonempty[own_stk(part, eng_half[e])],
                               nonempty[shared_stk(eng_half[e])]);
       eng_stk[e]  = plan_stk(eng_kind[e], part, eng_half[e]);
+      eng_want[e] = req_valid_i[e] && serve && eng_kind[e] != KindFail && top_valid[eng_stk[e]];
+      eng_held[e] = held_stk[eng_stk[e]] || offer_valid[part];
       eng_can[e]  = req_valid_i[e] && serve && !take_go &&
-                    (eng_kind[e] == KindFail || top_valid[eng_stk[e]]);
+                    (eng_kind[e] == KindFail || (top_valid[eng_stk[e]] && !eng_held[e]));
     end
   end
 
@@ -322,8 +362,6 @@ module svr_alloc_pool
       .gnt_valid_o(eng_any)
   );
 
-  logic eng_pop;
-
   assign eng_pop = eng_any && eng_kind[eng_idx] != KindFail;
   assign req_ready_o = eng_gnt;
 
@@ -332,15 +370,17 @@ module svr_alloc_pool
   logic [NumPart-1:0]           reb_to_own;
   logic [NumPart-1:0][StkW-1:0] reb_src;
   logic [NumPart-1:0][StkW-1:0] reb_dst;
+  logic [ NumStk-1:0]           reb_want_stk;
   /* verilator lint_off UNUSEDSIGNAL */  // the arbiter's index output is used
   logic [NumPart-1:0]           reb_gnt;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [  PartW-1:0]           reb_idx;
   logic                         reb_any;
-  logic                         reb_go;
+  logic                         reb_idle;
   logic                         push_other;
 
   always_comb begin
+    reb_want_stk = '0;
     for (int unsigned p = 0; p < NumPart; p++) begin
       reb_cand[p]   = 1'b0;
       reb_to_own[p] = x_ge_1[p];
@@ -349,13 +389,25 @@ module svr_alloc_pool
       for (int h = NumHalf - 1; h >= 0; h--) begin
         logic [StkW-1:0] own_s;
         logic [StkW-1:0] sh_s;
-        own_s = own_stk(PartW'(p), h[0]);
-        sh_s  = shared_stk(h[0]);
-        if (x_ge_1[p] && top_valid[sh_s] && space[own_s]) begin
+        logic            to_own;
+        logic            to_shared;
+        own_s     = own_stk(PartW'(p), h[0]);
+        sh_s      = shared_stk(h[0]);
+        to_own    = x_ge_1[p] && top_valid[sh_s] && space[own_s];
+        to_shared = !x_ge_0[p] && top_valid[own_s] && space[sh_s];
+        if (to_own || to_shared) begin
+          reb_want_stk[own_s] = 1'b1;
+          reb_want_stk[sh_s]  = 1'b1;
+        end
+        if (held_stk[own_s] || held_stk[sh_s]) begin
+          to_own    = 1'b0;
+          to_shared = 1'b0;
+        end
+        if (to_own) begin
           reb_cand[p] = 1'b1;
           reb_src[p]  = sh_s;
           reb_dst[p]  = own_s;
-        end else if (!x_ge_0[p] && top_valid[own_s] && space[sh_s]) begin
+        end else if (to_shared) begin
           reb_cand[p] = 1'b1;
           reb_src[p]  = own_s;
           reb_dst[p]  = sh_s;
@@ -376,23 +428,22 @@ module svr_alloc_pool
       .gnt_valid_o(reb_any)
   );
 
-  assign reb_go = reb_any && serve && !take_go && !eng_any && !push_other && !wr_busy;
+  assign reb_idle = serve && !take_go && !eng_any && !push_other && !wr_busy;
+  assign reb_go   = reb_any && reb_idle;
 
   // ==========================================================================
   // Push lane: frees, then range pushes
   // ==========================================================================
+  // A free onto a stack whose top is offered goes under the top, so the
+  // offered entry stays where the take will pop it. Range pushes wait
+  // instead, which keeps their order on the stack.
   logic            free_half;
-  logic            free_to_own;
   logic [StkW-1:0] free_stk;
-  logic            free_lost;
-  logic            free_go;
-  logic [PartW-1:0] cmd_part;
+  logic            free_under;
   logic            cmd_half;
   logic            cmd_own;
-  logic            cmd_to_own;
   logic [StkW-1:0] cmd_stk;
-  logic            cmd_lost;
-  logic            cmd_go;
+  logic            cmd_want;
 
   always_comb begin
     free_half   = ptr_half(free_ptr_i, half_en, half_bit);
@@ -400,6 +451,7 @@ module svr_alloc_pool
     free_stk    = free_to_own ? own_stk(free_part_i, free_half) : shared_stk(free_half);
     free_lost   = !free_to_own && stopped[shared_stk(free_half)];
     free_go     = free_valid_i && serve && !wr_busy && (free_lost || space[free_stk]);
+    free_under  = held_stk[free_stk] && !(take_go && shown_stk_q[take_part_i] == free_stk);
 
     cmd_part    = PartW'(push_list_i);
     cmd_half    = ptr_half(push_ptr_i, half_en, half_bit);
@@ -407,8 +459,10 @@ module svr_alloc_pool
     cmd_to_own  = cmd_own && !stopped[own_stk(cmd_part, cmd_half)];
     cmd_stk     = cmd_to_own ? own_stk(cmd_part, cmd_half) : shared_stk(cmd_half);
     cmd_lost    = !cmd_to_own && stopped[shared_stk(cmd_half)];
+    cmd_want    = push_valid_i && !free_valid_i && serve && !wr_busy && !cmd_lost &&
+                  space[cmd_stk];
     cmd_go      = push_valid_i && !free_valid_i && serve && !wr_busy &&
-                  (cmd_lost || space[cmd_stk]);
+                  (cmd_lost || (space[cmd_stk] && !held_stk[cmd_stk]));
   end
 
   assign push_other   = free_valid_i || push_valid_i;
@@ -419,16 +473,17 @@ module svr_alloc_pool
   // Lanes into the stacks
   // ==========================================================================
   always_comb begin
-    pop       = 1'b0;
-    pop_stk   = '0;
-    push      = 1'b0;
-    push_stk  = '0;
-    push_data = '0;
-    lost      = 1'b0;
-    lost_stk  = '0;
+    pop        = 1'b0;
+    pop_stk    = '0;
+    push       = 1'b0;
+    push_under = 1'b0;
+    push_stk   = '0;
+    push_data  = '0;
+    lost       = 1'b0;
+    lost_stk   = '0;
     if (take_go) begin
       pop     = 1'b1;
-      pop_stk = offer_stk_q[take_part_i];
+      pop_stk = shown_stk_q[take_part_i];
     end else if (eng_pop) begin
       pop     = 1'b1;
       pop_stk = eng_stk[eng_idx];
@@ -437,11 +492,12 @@ module svr_alloc_pool
       pop_stk = reb_src[reb_idx];
     end
     if (free_go) begin
-      push      = !free_lost;
-      push_stk  = free_stk;
-      push_data = free_ptr_i;
-      lost      = free_lost;
-      lost_stk  = shared_stk(free_half);
+      push       = !free_lost;
+      push_under = !free_lost && free_under;
+      push_stk   = free_stk;
+      push_data  = free_ptr_i;
+      lost       = free_lost;
+      lost_stk   = shared_stk(free_half);
     end else if (cmd_go) begin
       push      = !cmd_lost;
       push_stk  = cmd_stk;
@@ -455,220 +511,28 @@ module svr_alloc_pool
     end
   end
 
-  // ==========================================================================
-  // Accounting of the two lanes
-  // ==========================================================================
-  // Pop lane: use +1 for an allocation; own -1 or shared -1 by kind. The
-  // rebalancer moves one entry between own and shared in both lanes, and is
-  // accounted here in full.
-  logic        pop_acct;
-  logic [PartW-1:0] pop_part;
-  step_t       pop_du;
-  step_t       pop_down;
-  step_t       pop_dsh;
-  logic        push_acct;
-  logic [PartW-1:0] push_part;
-  step_t       push_du;
-  step_t       push_down;
-  step_t       push_dsh;
-  alloc_kind_e pop_kind;
-
+  // lane summary for the counters and the offer masks
   always_comb begin
-    pop_acct = 1'b0;
-    pop_part = '0;
-    pop_du   = '0;
-    pop_down = '0;
-    pop_dsh  = '0;
     pop_kind = KindFail;
+    pop_part = '0;
+    pop_own  = 1'b0;
     if (take_go) begin
-      pop_kind = offer_kind_q[take_part_i];
+      pop_kind = shown_kind_q[take_part_i];
       pop_part = take_part_i;
     end else if (eng_pop) begin
       pop_kind = eng_kind[eng_idx];
       pop_part = req_i[eng_idx].part;
-    end
-    if (take_go || eng_pop) begin
-      pop_acct = 1'b1;
-      pop_du   = 4'sd1;
-      if (pop_kind == KindOwn) begin
-        pop_down = -4'sd1;
-      end else begin
-        pop_dsh = -4'sd1;
-      end
     end else if (reb_go) begin
-      pop_acct = 1'b1;
       pop_part = reb_idx;
-      pop_down = reb_to_own[reb_idx] ? 4'sd1 : -4'sd1;
-      pop_dsh  = reb_to_own[reb_idx] ? -4'sd1 : 4'sd1;
     end
+    pop_acct  = take_go || eng_pop || reb_go;
+    pop_own   = reb_go ? reb_to_own[reb_idx] : pop_kind == KindOwn;
 
-    push_acct = 1'b0;
-    push_part = '0;
-    push_du   = '0;
-    push_down = '0;
-    push_dsh  = '0;
-    if (free_go) begin
-      push_acct = 1'b1;
-      push_part = free_part_i;
-      push_du   = -4'sd1;
-      push_down = free_to_own ? 4'sd1 : 4'sd0;
-      push_dsh  = (!free_to_own && !free_lost) ? 4'sd1 : 4'sd0;
-    end else if (cmd_go) begin
-      push_acct = cmd_to_own;
-      push_part = cmd_part;
-      push_down = cmd_to_own ? 4'sd1 : 4'sd0;
-      push_dsh  = (!cmd_to_own && !cmd_lost) ? 4'sd1 : 4'sd0;
-    end
+    push_acct = free_go || (cmd_go && cmd_to_own);
+    push_part = free_go ? free_part_i : cmd_part;
+    push_own  = free_go ? free_to_own : cmd_to_own;
+    push_lost = free_go ? free_lost : cmd_lost;
   end
-
-  step_t [NumPart-1:0] part_du;
-  step_t [NumPart-1:0] part_dx;
-  step_t               owed_change;
-  step_t               a_step;
-  step_t               pop_dx;
-  step_t               push_dx;
-  acct_t               a_change;
-
-  always_comb begin
-    for (int unsigned p = 0; p < NumPart; p++) begin
-      step_t down;
-      part_du[p] = '0;
-      down       = '0;
-      if (pop_acct && pop_part == PartW'(p)) begin
-        part_du[p] = part_du[p] + pop_du;
-        down       = down + pop_down;
-      end
-      if (push_acct && push_part == PartW'(p)) begin
-        part_du[p] = part_du[p] + push_du;
-        down       = down + push_down;
-      end
-      part_dx[p] = -part_du[p] - down;
-    end
-
-    pop_dx  = pop_acct ? -pop_du - pop_down : 4'sd0;
-    push_dx = push_acct ? -push_du - push_down : 4'sd0;
-    if (pop_acct && push_acct && pop_part == push_part) begin
-      owed_change = owed_step(x_ge_m1[pop_part], x_ge_0[pop_part], x_ge_1[pop_part],
-                              x_ge_2[pop_part], pop_dx + push_dx);
-    end else begin
-      owed_change = owed_step(x_ge_m1[pop_part], x_ge_0[pop_part], x_ge_1[pop_part],
-                              x_ge_2[pop_part], pop_dx) +
-                    owed_step(x_ge_m1[push_part], x_ge_0[push_part], x_ge_1[push_part],
-                              x_ge_2[push_part], push_dx);
-    end
-    a_step   = pop_dsh + push_dsh - owed_change;
-    a_change = AcctW'(a_step);
-  end
-
-  // ==========================================================================
-  // Counters, and their recomputation after a configuration change or a
-  // stack stop
-  // ==========================================================================
-  // depth sums, read once per recomputation
-  acct_t [NumPart-1:0] own_depth_sum;
-  acct_t               shared_depth_sum;
-  logic  [  PartW-1:0] owed_idx;
-
-  assign owed_idx = PartW'(step_q - HoldW'(4));
-
-  always_comb begin
-    for (int unsigned p = 0; p < NumPart; p++) begin
-      own_depth_sum[p] = '0;
-      for (int unsigned h = 0; h < NumHalf; h++) begin
-        own_depth_sum[p] = own_depth_sum[p] + AcctW'(depth_o[own_stk(PartW'(p), h[0])]);
-      end
-    end
-    shared_depth_sum = '0;
-    for (int unsigned h = 0; h < NumHalf; h++) begin
-      shared_depth_sum = shared_depth_sum + AcctW'(depth_o[shared_stk(h[0])]);
-    end
-  end
-
-  logic cfg_change;
-
-  always_comb begin
-    cfg_change = 1'b0;
-    for (int unsigned p = 0; p < NumPart; p++) begin
-      if (rsv_i[p] != rsv_q[p] || quota_i[p] != quota_q[p]) begin
-        cfg_change = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      used_q    <= '0;
-      mr_q      <= '0;
-      mg_q      <= '0;
-      mq_q      <= '0;
-      x_q       <= '0;
-      a_q       <= '0;
-      rsv_q     <= '0;
-      quota_q   <= '0;
-      qh_q      <= '0;
-      own_sum_q <= '0;
-      sh_sum_q  <= '0;
-      acc_q     <= '0;
-      hold_q    <= 1'b1;
-      step_q    <= '0;
-    end else begin
-      // lanes
-      for (int unsigned p = 0; p < NumPart; p++) begin
-        used_q[p] <= used_q[p] + PoolCntW'(part_du[p]);
-        mr_q[p]   <= mr_q[p] - AcctW'(part_du[p]);
-        mg_q[p]   <= mg_q[p] - AcctW'(part_du[p]);
-        mq_q[p]   <= mq_q[p] - AcctW'(part_du[p]);
-        x_q[p]    <= x_q[p] + AcctW'(part_dx[p]);
-      end
-      a_q <= a_q + a_change;
-
-      // recomputation, with no lane active
-      if ((cfg_change && step_q != '0) || stop_event) begin
-        hold_q <= 1'b1;
-        step_q <= '0;
-      end else if (hold_q) begin
-        step_q <= step_q + 1'b1;
-        if (step_q == '0) begin
-          rsv_q   <= rsv_i;
-          quota_q <= quota_i;
-        end
-        if (step_q == HoldW'(1)) begin
-          for (int unsigned p = 0; p < NumPart; p++) begin
-            qh_q[p] <= AcctW'(quota_q[p]) - AcctW'(Head);
-          end
-          own_sum_q <= own_depth_sum;
-          sh_sum_q  <= shared_depth_sum;
-        end
-        if (step_q == HoldW'(2)) begin
-          for (int unsigned p = 0; p < NumPart; p++) begin
-            mr_q[p] <= AcctW'(rsv_q[p]) - AcctW'(used_q[p]);
-            mg_q[p] <= qh_q[p] - AcctW'(used_q[p]);
-            mq_q[p] <= AcctW'(quota_q[p]) - AcctW'(used_q[p]);
-          end
-        end
-        if (step_q == HoldW'(3)) begin
-          for (int unsigned p = 0; p < NumPart; p++) begin
-            x_q[p] <= mr_q[p] - own_sum_q[p];
-          end
-          acc_q <= '0;
-        end
-        if (step_q >= HoldW'(4) && step_q < HoldW'(4 + NumPart)) begin
-          acc_q <= acc_q + (x_q[owed_idx][AcctW-1] ? '0 : x_q[owed_idx]);
-        end
-        if (step_q == HoldW'(4 + NumPart)) begin
-          a_q    <= sh_sum_q - acc_q;
-          hold_q <= 1'b0;
-          step_q <= '0;
-        end
-      end else if (cfg_change) begin
-        hold_q <= 1'b1;
-        step_q <= '0;
-      end
-    end
-  end
-
-  assign used_o  = used_q;
-  assign avail_o = a_q[AcctW-1] ? '0 : PoolCntW'(a_q);
 
   // ==========================================================================
   // Engine responses
@@ -702,7 +566,7 @@ module svr_alloc_pool
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       grow_avail_q <= '0;
-    end else if (!hold_q) begin
+    end else if (!hold) begin
       for (int unsigned p = 0; p < NumPart; p++) begin
         grow_avail_q[p] <= grow_plan[p] != KindFail;
       end
@@ -718,9 +582,19 @@ module svr_alloc_pool
   // It is masked for a cycle after any event on its partition, and shared
   // offers after any loss of shared availability, because the plan is
   // registered.
-  /* verilator lint_off UNUSEDSIGNAL */  // constant in the chunk pool
-  logic [NumPart-1:0] offer_ok_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  always_comb begin
+    want_stk  = reb_idle ? reb_want_stk : '0;
+    want_part = '0;
+    for (int unsigned e = 0; e < NumEng; e++) begin
+      if (eng_want[e]) begin
+        want_stk[eng_stk[e]]     = 1'b1;
+        want_part[req_i[e].part] = 1'b1;
+      end
+    end
+    if (cmd_want) begin
+      want_stk[cmd_stk] = 1'b1;
+    end
+  end
 
   if (IsChunk == 0) begin : g_offer
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -728,30 +602,41 @@ module svr_alloc_pool
         offer_ok_q   <= '0;
         offer_stk_q  <= '0;
         offer_kind_q <= {NumPart{KindFail}};
+        shown_stk_q  <= '0;
+        shown_kind_q <= {NumPart{KindFail}};
+        hide_stk_q   <= '0;
+        hide_part_q  <= '0;
       end else begin
         for (int unsigned p = 0; p < NumPart; p++) begin
           offer_kind_q[p] <= grow_plan[p];
-          offer_stk_q[p]  <= plan_stk(grow_plan[p], PartW'(p), 1'b0);
-          offer_ok_q[p]   <= grow_plan[p] != KindFail && !hold_q &&
+          offer_stk_q[p] <= plan_stk(grow_plan[p], PartW'(p), 1'b0);
+          offer_ok_q[p]   <= grow_plan[p] != KindFail && !hold &&
                              !(pop_acct && pop_part == PartW'(p)) &&
                              !(push_acct && push_part == PartW'(p)) &&
-                             !(grow_plan[p] != KindOwn && a_change[AcctW-1]);
+                             !(grow_plan[p] != KindOwn && a_drop);
         end
-      end
-    end
-
-    always_comb begin
-      for (int unsigned p = 0; p < NumPart; p++) begin
-        offer_valid_o[p] = offer_ok_q[p] && top_valid[offer_stk_q[p]] && !hold_q && !sync_i;
-        offer_o[p]       = top[offer_stk_q[p]];
+        shown_stk_q  <= offer_stk_q;
+        shown_kind_q <= offer_kind_q;
+        hide_stk_q   <= want_stk & (held_stk | hide_stk_q);
+        hide_part_q  <= want_part & (offer_valid | hide_part_q);
       end
     end
   end else begin : g_no_offer
-    assign offer_ok_q    = '0;
-    assign offer_stk_q   = '0;
-    assign offer_kind_q  = {NumPart{KindFail}};
-    assign offer_valid_o = '0;
-    assign offer_o       = '0;
+    assign offer_ok_q   = '0;
+    assign offer_stk_q  = '0;
+    assign offer_kind_q = {NumPart{KindFail}};
+    assign shown_stk_q  = '0;
+    assign shown_kind_q = {NumPart{KindFail}};
+    assign hide_stk_q   = '0;
+    assign hide_part_q  = '0;
+  end
+
+  assign offer_valid_o = offer_valid;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      offer_o[p] = IsChunk == 0 ? top[offer_stk_q[p]] : '0;
+    end
   end
 
   // ==========================================================================
@@ -789,11 +674,11 @@ module svr_alloc_pool
   // ==========================================================================
   // Stack errors
   // ==========================================================================
-  svr_err_t         stack_err;
-  logic [     31:0] err_list;
+  svr_err_t                            stack_err;
+  logic     [                    31:0] err_list;
   /* verilator lint_off UNUSEDSIGNAL */  // a full queue drops the report
-  logic             err_in_ready;
-  logic [$clog2(ErrFifoNum+1)-1:0] err_count;
+  logic                                err_in_ready;
+  logic     [$clog2(ErrFifoNum+1)-1:0] err_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign err_list = 32'(stack_err_stk) >> (NumHalf - 1);

@@ -17,36 +17,29 @@ module svr_alloc_pool_chk
     input logic                                      rst_ni,
     input logic        [ NumStk-1:0][PoolCntW-1:0]   depth_o,
     input logic        [ NumStk-1:0][PoolCntW-1:0]   lost_o,
-    input logic        [NumPart-1:0][PoolCntW-1:0]   used_q,
-    input logic        [NumPart-1:0][PoolCntW-1:0]   rsv_q,
-    input logic        [NumPart-1:0][PoolCntW-1:0]   quota_q,
-    input logic signed [NumPart-1:0][AcctW-1:0]      mr_q,
-    input logic signed [NumPart-1:0][AcctW-1:0]      mq_q,
-    input logic signed [NumPart-1:0][AcctW-1:0]      x_q,
-    input logic signed              [AcctW-1:0]      a_q,
-    input logic signed [NumPart-1:0][AcctW-1:0]      own_depth_sum,
-    input logic signed              [AcctW-1:0]      shared_depth_sum,
-    input logic                                      hold_q,
+    input logic        [NumPart-1:0][PoolCntW-1:0]   used_o,
+    input logic                                      hold,
     input logic                                      push_valid_i,
     input logic                                      push_ready_o,
     input logic                                      pop,
     input logic        [   StkW-1:0]                 pop_stk,
     input logic                                      push,
+    input logic                                      push_under,
     input logic        [   StkW-1:0]                 push_stk,
     input logic        [ChunkPtrW-1:0]               push_data,
     input logic        [ NumStk-1:0]                 top_valid,
     input logic        [ NumStk-1:0][ChunkPtrW-1:0]  top,
     input logic        [ NumStk-1:0]                 space,
     input logic        [ NumStk-1:0]                 stopped,
+    input logic        [ NumStk-1:0]                 held_stk,
+    input logic        [ NumStk-1:0]                 hide_stk_q,
     input logic                                      take_go,
+    input logic        [  PartW-1:0]                 take_part_i,
     input logic                                      eng_pop,
-    input logic                                      pop_acct,
-    input logic        [  PartW-1:0]                 pop_part,
-    input logic signed                [3:0]          pop_du,
-    input alloc_kind_e                               pop_kind,
     input logic        [ NumEng-1:0]                 rsp_valid_o,
     input svr_arsp_t   [ NumEng-1:0]                 rsp_o,
     input logic        [NumPart-1:0]                 offer_valid_o,
+    input logic        [NumPart-1:0][ChunkPtrW-1:0]  offer_o,
     input logic        [NumPart-1:0]                 grow_avail_o,
     input alloc_preq_t [ NumEng-1:0]                 req_i,
     input logic        [EngIdxW-1:0]                 eng_idx,
@@ -75,7 +68,7 @@ module svr_alloc_pool_chk
       total = total + SumW'(depth_o[j]) + SumW'(lost_o[j]);
     end
     for (int unsigned p = 0; p < NumPart; p++) begin
-      total = total + SumW'(used_q[p]);
+      total = total + SumW'(used_o[p]);
     end
   end
 
@@ -86,8 +79,11 @@ module svr_alloc_pool_chk
   // ==========================================================================
   // Stack ports
   // ==========================================================================
+  // A take pops the stack it was offered from even if that stack stopped in
+  // the cycle of the offer
   a_pop_top :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> top_valid[pop_stk])
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pop |-> top_valid[pop_stk] || (take_go && stopped[pop_stk]))
   else $fatal(1, "%m: a_pop_top");
 
   a_push_space :
@@ -96,64 +92,63 @@ module svr_alloc_pool_chk
   else $fatal(1, "%m: a_push_space");
 
   a_no_pop_in_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |-> !pop && !push)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold |-> (!pop || take_go) && !push)
   else $fatal(1, "%m: a_no_pop_in_hold");
 
   // ==========================================================================
-  // Use within quota: an allocation raises the use only below the quota, or
-  // below the reservation from the own list
+  // Frame takes: the popped entry is the one offered in the cycle before,
+  // and no other pop or push moves the top of a stack while it is offered
   // ==========================================================================
-  a_alloc_quota :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pop_acct && pop_du > 0 |-> used_q[pop_part] < quota_q[pop_part] ||
-                               used_q[pop_part] < rsv_q[pop_part])
-  else $fatal(1, "%m: a_alloc_quota");
+  logic [NumPart-1:0]                offer_valid_q;
+  logic [NumPart-1:0][ChunkPtrW-1:0] offer_q;
 
-  // ==========================================================================
-  // Counters agree with the stacks whenever no recomputation runs
-  // ==========================================================================
-  logic              acct_ok;
-  logic signed [AcctW-1:0] owed_sum;
-
-  always_comb begin
-    acct_ok  = 1'b1;
-    owed_sum = '0;
-    for (int unsigned p = 0; p < NumPart; p++) begin
-      if (mr_q[p] != AcctW'(rsv_q[p]) - AcctW'(used_q[p])) acct_ok = 1'b0;
-      if (mq_q[p] != AcctW'(quota_q[p]) - AcctW'(used_q[p])) acct_ok = 1'b0;
-      if (x_q[p] != mr_q[p] - own_depth_sum[p]) acct_ok = 1'b0;
-      if (!x_q[p][AcctW-1]) owed_sum = owed_sum + x_q[p];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_valid_q <= '0;
+      offer_q       <= '0;
+    end else begin
+      offer_valid_q <= offer_valid_o;
+      offer_q       <= offer_o;
     end
-    if (a_q != shared_depth_sum - owed_sum) acct_ok = 1'b0;
   end
 
-  a_accounting :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !hold_q |-> acct_ok)
-  else $fatal(1, "%m: a_accounting");
-
-  // Reserved capacity is never lent: a shared allocation above the
-  // reservation needs shared entries beyond every partition's deficit
-  a_never_lent :
+  a_take_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pop_acct && pop_du > 0 && pop_kind == KindShared |-> a_q > 0)
-  else $fatal(1, "%m: a_never_lent");
+    take_go |-> offer_valid_q[take_part_i] && top[pop_stk] == offer_q[take_part_i])
+  else $fatal(1, "%m: a_take_entry");
 
-  // The same holds below the reservation once the own entries of the other
-  // half cover the deficit, and an own surplus above it needs A >= 0
-  logic pop_unowed;
+  a_held_pop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop && !take_go |-> !held_stk[pop_stk])
+  else $fatal(1, "%m: a_held_pop");
 
-  assign pop_unowed = x_q[pop_part][AcctW-1] || x_q[pop_part] == '0;
-
-  a_never_lent_half :
+  // A free onto an offered stack goes under its top, which keeps the entry,
+  // unless the take of the cycle before pops that top now
+  a_held_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pop_acct && pop_du > 0 && pop_kind == KindOwnShared && pop_unowed |-> a_q > 0)
-  else $fatal(1, "%m: a_never_lent_half");
+    push |-> !held_stk[push_stk] || (push_under && top_valid[push_stk]) ||
+             (take_go && pop_stk == push_stk))
+  else $fatal(1, "%m: a_held_push");
 
-  a_surplus_take :
+  logic                 under_q;
+  logic [     StkW-1:0] under_stk_q;
+  logic [ChunkPtrW-1:0] under_top_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      under_q     <= 1'b0;
+      under_stk_q <= '0;
+      under_top_q <= '0;
+    end else begin
+      under_q     <= push && push_under;
+      under_stk_q <= push_stk;
+      under_top_q <= top[push_stk];
+    end
+  end
+
+  a_under_top :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pop_acct && pop_du > 0 && pop_kind == KindOwn && used_q[pop_part] >= rsv_q[pop_part]
-    |-> !a_q[AcctW-1])
-  else $fatal(1, "%m: a_surplus_take");
+    under_q |-> top_valid[under_stk_q] && top[under_stk_q] == under_top_q)
+  else $fatal(1, "%m: a_under_top");
 
   // ==========================================================================
   // Ownership of one tracked entry: the first entry handed out after reset
@@ -232,15 +227,14 @@ module svr_alloc_pool_chk
   c_refused :
   cover property (@(posedge clk_i) disable iff (!rst_ni) (rsp_valid_o & ~rsp_ok) != '0);
 
-  c_at_reservation :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) pop_acct && pop_du > 0 &&
-    used_q[pop_part] == rsv_q[pop_part] && rsv_q[pop_part] != '0);
+  c_offer_hidden :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) hide_stk_q != '0);
 
   c_list_stopped :
   cover property (@(posedge clk_i) disable iff (!rst_ni) stopped != '0);
 
   c_config_hold :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) hold_q);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) hold);
 
 endmodule
 

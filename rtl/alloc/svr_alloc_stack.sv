@@ -27,6 +27,7 @@ module svr_alloc_stack
     input  logic                                pop_i,
     input  logic          [     StkW-1:0]       pop_stk_i,
     input  logic                                push_i,
+    input  logic                                push_under_i,
     input  logic          [     StkW-1:0]       push_stk_i,
     input  logic          [ChunkPtrW-1:0]       push_data_i,
     input  logic                                lost_i,
@@ -124,7 +125,7 @@ module svr_alloc_stack
   logic [RamAddrW-1:0]                rd_addr_refresh;
   logic [ LineEnt-1:0][ChunkPtrW-1:0] rd_data;
   logic [ LineEnt-1:0]                wr_en;
-  logic [RamAddrW-1:0]                wr_addr;
+  logic [ LineEnt-1:0][ RamAddrW-1:0] wr_addr;
   logic [ LineEnt-1:0][ChunkPtrW-1:0] wr_data;
 
   logic spill_rd;
@@ -143,7 +144,7 @@ module svr_alloc_stack
         .rd_addr_i(bank_rd_addr),
         .rd_data_o(rd_data[b]),
         .wr_en_i  (wr_en[b]),
-        .wr_addr_i(wr_addr),
+        .wr_addr_i(wr_addr[b]),
         .wr_data_i(wr_data[b])
     );
   end
@@ -435,22 +436,33 @@ module svr_alloc_stack
   // Writes: fill completion, else push
   // ==========================================================================
   logic [PosW-1:0] push_pos;
+  logic [PosW-1:0] under_pos;
   logic            push_pop_same;
 
   assign push_pop_same = pop_i && push_i && pop_stk_i == push_stk_i;
   assign push_pos = PosW'(depth_q[push_stk_i]) - PosW'(push_pop_same);
+  assign under_pos = push_pos - 1'b1;
 
+  // A push under the top writes its entry where the top entry was and moves
+  // the top entry up one place, so the top flop keeps its entry. The two
+  // places may lie in different slots, hence one address per bank.
   always_comb begin
     wr_en   = '0;
-    wr_addr = {push_stk_i, push_pos[EntIdxW]};
+    wr_addr = '0;
     wr_data = '0;
     if (fill_wr) begin
       wr_en   = '1;
-      wr_addr = {rsp_rd_stk_q, fill_slot};
+      wr_addr = {LineEnt{rsp_rd_stk_q, fill_slot}};
       wr_data = rsp_rd_ent_q;
     end else if (push_i) begin
       wr_en[push_pos[EntIdxW-1:0]]   = 1'b1;
-      wr_data[push_pos[EntIdxW-1:0]] = push_data_i;
+      wr_addr[push_pos[EntIdxW-1:0]] = {push_stk_i, push_pos[EntIdxW]};
+      wr_data[push_pos[EntIdxW-1:0]] = push_under_i ? top_q[push_stk_i] : push_data_i;
+      if (push_under_i) begin
+        wr_en[under_pos[EntIdxW-1:0]]   = 1'b1;
+        wr_addr[under_pos[EntIdxW-1:0]] = {push_stk_i, under_pos[EntIdxW]};
+        wr_data[under_pos[EntIdxW-1:0]] = push_data_i;
+      end
     end
   end
 
@@ -504,6 +516,7 @@ module svr_alloc_stack
   logic [NumStk-1:0][PoolCntW-1:0]  lost_d;
   logic [NumStk-1:0][1:0]           mirror_todo_d;
   logic [NumStk-1:0]                pop_s;
+  logic [NumStk-1:0]                pop_lost_s;
   logic [NumStk-1:0]                push_s;
   logic [NumStk-1:0]                fill_done_s;
   logic [NumStk-1:0]                spill_ret_s;
@@ -523,7 +536,8 @@ module svr_alloc_stack
     lost_d         = lost_q;
     mirror_todo_d  = mirror_todo_q;
     for (int unsigned j = 0; j < NumStk; j++) begin
-      pop_s[j]       = pop_i && pop_stk_i == StkW'(j);
+      pop_s[j]       = pop_i && pop_stk_i == StkW'(j) && !stop_q[j];
+      pop_lost_s[j]  = pop_i && pop_stk_i == StkW'(j) && stop_q[j];
       push_s[j]      = push_i && push_stk_i == StkW'(j);
       fill_done_s[j] = rsp_rd_valid_q && rsp_rd_stk_q == StkW'(j) && fill_busy_q[j];
       spill_ret_s[j] = rsp_wr_valid_q && rsp_wr_stk_q == StkW'(j) && spill_busy_q[j] &&
@@ -555,16 +569,18 @@ module svr_alloc_stack
           line_d[j]  = line_q[j] + 1'b1;
           oncnt_d[j] = oncnt_d[j] - LineFull;
         end
-      end else if (spill_busy_q[j] && pop_s[j] && oncnt_q[j] <= LineFull) begin
-        // a pop into the spilled line, with or without a push in its place
+      end else if (spill_busy_q[j] && (pop_s[j] || (push_s[j] && push_under_i)) &&
+                   oncnt_q[j] <= LineFull) begin
+        // a pop into the spilled line, with or without a push in its place,
+        // or a push under a top entry that lies in it
         spill_cancel_d[j] = 1'b1;
       end
       if (pick_spill && spill_idx == StkW'(j)) begin
         spill_busy_d[j] = 1'b1;
       end
 
-      // top entry
-      if (push_s[j]) begin
+      // top entry, kept by a push under it
+      if (push_s[j] && !push_under_i) begin
         top_d[j]       = push_data_i;
         top_valid_d[j] = 1'b1;
         refresh_d[j]   = 1'b0;
@@ -594,10 +610,11 @@ module svr_alloc_stack
         end
       end
 
-      // entries pushed to a stopped stack are lost
-      if (lost_i && lost_stk_i == StkW'(j)) begin
-        lost_d[j] = lost_q[j] + 1'b1;
-      end
+      // Entries pushed to a stopped stack are lost. A frame take pops the
+      // entry it was offered even when the stack stopped in the cycle of
+      // the offer, and that entry then leaves the lost count.
+      lost_d[j] = lost_q[j] + PoolCntW'(lost_i && lost_stk_i == StkW'(j)) -
+                  PoolCntW'(pop_lost_s[j]);
 
       // stop: every entry still in the stack is lost
       if (stop_now[j]) begin

@@ -20,11 +20,11 @@ module svr_mdc
     output svr_mop_t mdc_ldec_op_o,
 
     // svr_hif
-    output logic      mdc_hif_nack_valid_o,
-    output svr_nack_t mdc_hif_nack_o,
-    output logic      mdc_hif_wake_o,
-    input  logic [NumWrTrk-1:0] hif_mdc_frame_head_i,
-    input  logic [ NumPart-1:0] hif_mdc_frame_wait_i,
+    output logic                     mdc_hif_nack_valid_o,
+    output svr_nack_t                mdc_hif_nack_o,
+    output logic                     mdc_hif_wake_o,
+    input  logic      [NumWrTrk-1:0] hif_mdc_frame_head_i,
+    input  logic      [ NumPart-1:0] hif_mdc_frame_wait_i,
 
     // svr_msch
     output logic       mdc_msch_valid_o,
@@ -73,218 +73,145 @@ module svr_mdc
     output svr_free_t                                  mdc_alloc_free_o,
 
     // svr_tier and svr_rpk
-    output logic                     mdc_tier_append_valid_o,
-    output svr_pgref_t               mdc_tier_append_o,
-    input  logic       [NumPart-1:0] tier_mdc_append_ok_i,
-    output logic                     mdc_tier_promote_valid_o,
-    output svr_pgref_t               mdc_tier_promote_o,
-    output logic       [NumPart-1:0] mdc_tier_force_o,
-    input  logic       [NumPart-1:0] tier_mdc_lapfail_i,
-    output logic                     mdc_rpk_req_valid_o,
-    output svr_rpkreq_t              mdc_rpk_req_o,
-    input  logic       [NumPart-1:0] rpk_mdc_capfail_i,
-    input  svr_pgref_t [NumPart-1:0] rpk_mdc_capfail_pg_i
+    output logic                      mdc_tier_append_valid_o,
+    output svr_pgref_t                mdc_tier_append_o,
+    input  logic        [NumPart-1:0] tier_mdc_append_ok_i,
+    output logic                      mdc_tier_promote_valid_o,
+    output svr_pgref_t                mdc_tier_promote_o,
+    output logic        [NumPart-1:0] mdc_tier_force_o,
+    input  logic        [NumPart-1:0] tier_mdc_lapfail_i,
+    output logic                      mdc_rpk_req_valid_o,
+    output svr_rpkreq_t               mdc_rpk_req_o,
+    input  logic        [NumPart-1:0] rpk_mdc_capfail_i,
+    input  svr_pgref_t  [NumPart-1:0] rpk_mdc_capfail_pg_i
 );
 
   // ==========================================================================
   // Declarations
   // ==========================================================================
   // issue
-  logic                                           int_valid;
-  mdc_req_t                                       int_req;
-  logic                                           int_take;
-  mdc_ires_t                                      int_res;
-  logic                                           rp_valid;
-  mdc_req_t                                       rp_req;
-  logic                                           rp_take;
-  logic                                           issue;
-  mdc_req_t                                       s0_req;
-  logic                                           run_q;
-  logic                                           tag_busy;
+  logic                                      int_valid;
+  mdc_req_t                                  int_req;
+  logic                                      int_take;
+  logic                                      rp_valid;
+  mdc_req_t                                  rp_req;
+  logic                                      rp_take;
+  logic                                      issue;
+  mdc_req_t                                  s0_req;
+  logic                                      run_q;
+  logic                                      tag_busy;
   /* verilator lint_off UNUSEDSIGNAL */  // observed by the testbench
-  logic                                           room_ok;
+  logic                                      room_ok;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [      MdcUpdW:0]                   avail;
-  logic       [ MdcOutCntW-1:0]                   out_count;
+  logic       [      MdcUpdW:0]              avail;
+  logic       [ MdcOutCntW-1:0]              out_count;
 
   // stages
-  logic                                           s1_valid_q;
-  mdc_req_t                                       s1_req_q;
-  logic                                           s2_valid_q;
-  mdc_req_t                                       s2_req_q;
-  logic                                           s3_valid_q;
-  mdc_req_t                                       s3_req_q;
-  mdc_act_t                                       s3_act_q;
-  logic                                           s4_valid_q;
-  mdc_req_t                                       s4_req_q;
-  mdc_act_t                                       s4_act_q;
-  logic                                           m_valid_q;
+  logic                                      s1_valid_q;
+  mdc_req_t                                  s1_req_q;
+  logic                                      s2_valid_q;
+  mdc_req_t                                  s2_req_q;
+  logic                                      s3_valid_q;
+  mdc_req_t                                  s3_req_q;
+  mdc_act_t                                  s3_act_q;
+  logic                                      s4_valid_q;
+  mdc_req_t                                  s4_req_q;
+  mdc_act_t                                  s4_act_q;
+  logic                                      m_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the modify slot needs only part of the op
-  mdc_req_t                                       m_req_q;
-  mdc_act_t                                       m_act_q;
+  mdc_req_t                                  m_req_q;
+  mdc_act_t                                  m_act_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                           s3_held;
-  logic                                           s4_held;
+  logic                                      s3_held;
+  logic                                      s4_held;
   /* verilator lint_off UNUSEDSIGNAL */  // a modify-slot write counts whether it holds or not
-  logic                                           m_held;
+  logic                                      m_held;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // hit stage
+  // cache state and misses
   /* verilator lint_off UNUSEDSIGNAL */  // address fields belong to svr_ldec
-  svr_lop_t                                       lop;
+  svr_lop_t                                  lop;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [    MdcSetW-1:0]                   s1_set;
-  logic       [    MdcSetW-1:0]                   set;
-  logic       [    MdcTagW-1:0]                   tag;
-  logic       [    MdcWays-1:0][     MdcTagW-1:0] way_tag;
-  logic       [    MdcWays-1:0]                   way_valid;
-  logic       [    MdcWays-1:0]                   way_pend;
-  logic       [    MdcWays-1:0]                   way_dirty;
-  logic       [    MdcWays-1:0]                   way_pin;
-  logic                                           victim_ok;
-  logic       [    MdcWayW-1:0]                   victim_way;
-  /* verilator lint_off UNUSEDSIGNAL */  // compare results for the checker and traces
-  logic       [    MdcWays-1:0]                   hit_vec;
-  logic                                           hit;
-  logic                                           hit_pend;
-  logic       [    MdcWayW-1:0]                   hit_way;
-  logic                                           nack;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                           walk_inval;
-  logic       [   MemLineW-1:0]                   walk_lo;
-  logic       [   MemLineW-1:0]                   walk_hi;
-  logic       [    MdcWays-1:0]                   walk_mask;
-  logic       [    MdcWays-1:0]                   lock_pin;
-  mdc_act_t                                       act;
-  logic                                           s2_keep;
-
-  // tag and state updates
-  logic                                           t_alloc;
-  logic                                           t_touch;
-  logic                                           t_upd;
-  logic       [    MdcWayW-1:0]                   t_way;
-  logic                                           t_set_valid;
-  logic                                           t_clr_valid;
-  logic                                           t_set_pend;
-  logic                                           t_clr_pend;
-  logic                                           t_set_dirty;
-  logic                                           t_clr_dirty;
-  logic                                           t_set_pin;
-  logic                                           t_clr_pin;
-
-  // MSHRs
-  logic       [    NumMshr-1:0]                   mshr_valid;
-  logic       [    NumMshr-1:0][     MdcIdxW-1:0] mshr_idx;
-  logic       [    NumMshr-1:0][MdcQueuePtrW-1:0] mshr_count;
-  logic       [    NumPart-1:0][         MshrW:0] part_count;
-  logic                                           mshr_free_any;
-  logic       [      MshrW-1:0]                   mshr_free_idx;
-  logic       [    NumMshr-1:0]                   mshr_wb;
-  logic       [    NumMshr-1:0][      MdcWbW-1:0] mshr_wb_idx;
-  logic                                           m_alloc;
-  logic                                           m_alloc_wb;
-  logic       [     MdcWbW-1:0]                   m_alloc_wb_idx;
-  logic                                           m_append;
-  logic       [      MshrW-1:0]                   m_append_mshr;
-  logic                                           m_deq;
-  logic                                           m_rel;
-  logic                                           fill_valid;
-  logic       [      MshrW-1:0]                   fill_mshr;
-  logic       [   MemLineW-1:0]                   fill_line;
-  logic       [      PartW-1:0]                   fill_part;
-  logic                                           fill_ack;
-  logic                                           inst_read_mshr;
-  svr_desc_t                                      inst_desc_mshr;
-
-  // write-back buffer
-  logic                                           wb_free_any;
-  logic       [     MdcWbW-1:0]                   wb_free_idx;
-  logic                                           w_alloc;
-  logic       [   MemLineW-1:0]                   w_alloc_line;
-  logic                                           w_alloc_walk;
-  logic                                           wb_look_hit;
-  logic       [     MdcWbW-1:0]                   wb_look_idx;
-  logic                                           w_take;
-  logic       [     MdcWbW-1:0]                   w_take_idx;
-  logic                                           inst_read_wb;
-  svr_desc_t                                      inst_desc_wb;
-  logic                                           wb_err_valid;
-  logic       [     MdcWbW-1:0]                   wb_err_idx;
-  logic       [   MemLineW-1:0]                   wb_err_line;
-  logic                                           wb_err_ack;
-  logic                                           wb_err_logged;
-  logic       [     MdcWbW-1:0]                   wb_err_ack_idx;
-  logic                                           wb_walk_busy;
+  logic       [    MdcSetW-1:0]              s1_set;
+  logic       [    MdcSetW-1:0]              set;
+  logic       [    MdcWays-1:0]              way_pend;
+  logic                                      settle;
+  logic       [    MdcWayW-1:0]              settle_way;
+  mdc_act_t                                  act;
+  logic                                      s2_keep;
+  logic                                      inst_read_mshr;
+  svr_desc_t                                 inst_desc_mshr;
+  logic                                      inst_read_wb;
+  svr_desc_t                                 inst_desc_wb;
 
   // modify slot and output
-  svr_desc_t                                      m_desc;
-  mdc_lay_t                                       m_lay;
-  svr_desc_t                                      m_new_desc;
-  mdc_lay_t                                       m_new_lay;
-  logic                                           m_wr;
-  mdc_lay_t                                       inst_lay_mshr;
-  mdc_lay_t                                       inst_lay_wb;
-  logic                                           m_eng;
-  logic                                           m_nack;
-  svr_nack_e                                      m_nack_cause;
-  logic                                           plc_dirty;
-  logic                                           out_push;
-  svr_mop_t                                       m_out_mop;
+  svr_desc_t                                 m_desc;
+  mdc_lay_t                                  m_lay;
+  svr_desc_t                                 m_new_desc;
+  mdc_lay_t                                  m_new_lay;
+  logic                                      m_wr;
+  mdc_lay_t                                  inst_lay_mshr;
+  mdc_lay_t                                  inst_lay_wb;
+  logic                                      m_eng;
+  logic                                      m_nack;
+  svr_nack_e                                 m_nack_cause;
+  logic                                      plc_dirty;
+  logic                                      out_push;
+  svr_mop_t                                  m_out_mop;
   /* verilator lint_off UNUSEDSIGNAL */  // issue credits keep the FIFO from filling
-  logic                                           out_room;
+  logic                                      out_room;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // engines and lock slots
-  logic       [     NumEng-1:0]                   eng_want;
-  mdc_req_t   [     NumEng-1:0]                   eng_req;
-  logic       [     NumEng-1:0]                   eng_frees;
-  logic       [     NumEng-1:0]                   eng_take;
-  logic                                           eng_res_valid;
-  logic                                           eng_res_retry;
-  logic                                           pin_set;
-  logic       [     NumEng-1:0]                   pin_valid;
-  logic       [     NumEng-1:0][     MdcIdxW-1:0] pin_idx;
+  logic       [     NumEng-1:0]              eng_want;
+  mdc_req_t   [     NumEng-1:0]              eng_req;
+  logic       [     NumEng-1:0]              eng_frees;
+  logic       [     NumEng-1:0]              eng_take;
+  logic                                      eng_res_valid;
+  logic                                      eng_res_retry;
+  logic                                      pin_set;
+  logic       [     NumEng-1:0]              pin_valid;
+  logic       [     NumEng-1:0][MdcIdxW-1:0] pin_idx;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the checker
-  logic       [     NumEng-1:0]                   pin_pend;
+  logic       [     NumEng-1:0]              pin_pend;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                           settle;
-  logic                                           lk_locked;
-  logic                                           lk_hold;
-  logic                                           lk_rsp_valid;
-  svr_ersp_t                                      lk_rsp;
-  logic                                           lk_change;
-  svr_desc_t                                      lk_desc;
-  mdc_lay_t                                       lk_lay;
-  logic                                           lk_out;
-  logic                                           lk_free;
-  svr_free_t                                      lk_free_data;
-  logic                                           lk_append;
-  svr_pgref_t                                     lk_append_pg;
-  logic                                           lk_wake;
-  logic                                           mshr_wake;
-  logic                                           rsp_valid_q;
-  svr_ersp_t                                      rsp_q;
-  logic                                           lk_wake_q;
+  logic                                      lk_locked;
+  logic                                      lk_hold;
+  logic                                      lk_rsp_valid;
+  svr_ersp_t                                 lk_rsp;
+  logic                                      lk_change;
+  svr_desc_t                                 lk_desc;
+  mdc_lay_t                                  lk_lay;
+  logic                                      lk_out;
+  logic                                      lk_free;
+  svr_free_t                                 lk_free_data;
+  logic                                      lk_append;
+  svr_pgref_t                                lk_append_pg;
+  logic                                      lk_wake;
+  logic                                      mshr_wake;
+  logic                                      rsp_valid_q;
+  svr_ersp_t                                 rsp_q;
+  logic                                      lk_wake_q;
 
   // frees to svr_alloc
-  logic       [MdcFreeCntW-1:0]                   free_count;
-  logic                                           free_push;
-  svr_free_t                                      free_in;
-  logic                                           free_clear_in;
-  logic                                           free_pop_clear;
+  logic       [MdcFreeCntW-1:0]              free_count;
+  logic                                      free_push;
+  svr_free_t                                 free_in;
+  logic                                      free_clear_in;
+  logic                                      free_pop_clear;
   /* verilator lint_off UNUSEDSIGNAL */  // issue reserves the room
-  logic                                           free_in_ready;
+  logic                                      free_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                           m_clear_frees;
-  logic                                           clear_applied;
+  logic                                      m_clear_frees;
+  logic                                      clear_applied;
 
   // error log and NACK
-  logic                                           log_valid;
-  svr_err_t                                       log_err;
-  logic                                           err_valid_q;
-  svr_err_t                                       err_q;
-  logic                                           nack_valid_q;
-  svr_nack_t                                      nack_q;
+  logic                                      log_valid;
+  svr_err_t                                  log_err;
+  logic                                      err_valid_q;
+  svr_err_t                                  err_q;
+  logic                                      nack_valid_q;
+  svr_nack_t                                 nack_q;
 
   // ==========================================================================
   // Issue
@@ -331,250 +258,75 @@ module svr_mdc
   );
 
   // ==========================================================================
-  // Tags and state
+  // Tags, hit stage and misses
   // ==========================================================================
   assign s1_set = s1_req_q.cop.lop.desc_line[MdcSetW-1:0];
   assign lop    = s2_req_q.cop.lop;
   assign set    = lop.desc_line[MdcSetW-1:0];
-  assign tag    = lop.desc_line[MemLineW-1:MdcSetW];
 
-  svr_mdc_tag u_tag (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .s0_read_i    (issue),
-      .s0_set_i     (s0_req.cop.lop.desc_line[MdcSetW-1:0]),
-      .tag_busy_o   (tag_busy),
-      .s1_set_i     (s1_set),
-      .s2_set_i     (set),
-      .s2_tag_o     (way_tag),
-      .s2_valid_o   (way_valid),
-      .s2_pend_o    (way_pend),
-      .s2_dirty_o   (way_dirty),
-      .s2_pin_o     (way_pin),
-      .s2_lock_pin_i(lock_pin),
-      .victim_ok_o  (victim_ok),
-      .victim_way_o (victim_way),
-      .alloc_i      (t_alloc),
-      .alloc_tag_i  (tag),
-      .alloc_way_i  (victim_way),
-      .touch_i      (t_touch),
-      .upd_i        (t_upd),
-      .upd_way_i    (t_way),
-      .set_valid_i  (t_set_valid),
-      .clr_valid_i  (t_clr_valid),
-      .set_pend_i   (t_set_pend),
-      .clr_pend_i   (t_clr_pend),
-      .set_dirty_i  (t_set_dirty),
-      .clr_dirty_i  (t_clr_dirty),
-      .set_pin_i    (t_set_pin),
-      .clr_pin_i    (t_clr_pin)
-  );
-
-  // ==========================================================================
-  // Hit stage
-  // ==========================================================================
-  svr_mdc_hit u_hit (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .s2_valid_i      (s2_valid_q),
-      .s2_req_i        (s2_req_q),
-      .set_i           (set),
-      .tag_i           (tag),
-      .csr_mdc_part_i  (csr_mdc_part_i),
-      .sample_i        (csr_mdc_pool_i.sample),
-      .way_tag_i       (way_tag),
-      .way_valid_i     (way_valid),
-      .way_pend_i      (way_pend),
-      .way_dirty_i     (way_dirty),
-      .way_pin_i       (way_pin),
-      .victim_ok_i     (victim_ok),
-      .victim_way_i    (victim_way),
-      .mshr_valid_i    (mshr_valid),
-      .mshr_idx_i      (mshr_idx),
-      .mshr_count_i    (mshr_count),
-      .part_count_i    (part_count),
-      .mshr_free_any_i (mshr_free_any),
-      .mshr_free_idx_i (mshr_free_idx),
-      .mshr_wb_i       (mshr_wb),
-      .mshr_wb_idx_i   (mshr_wb_idx),
-      .wb_free_any_i   (wb_free_any),
-      .wb_free_idx_i   (wb_free_idx),
-      .wb_look_hit_i   (wb_look_hit),
-      .wb_look_idx_i   (wb_look_idx),
-      .pin_valid_i     (pin_valid),
-      .pin_idx_i       (pin_idx),
-      .walk_inval_i    (walk_inval),
-      .walk_lo_i       (walk_lo),
-      .walk_hi_i       (walk_hi),
-      .walk_mask_i     (walk_mask),
-      .hit_vec_o       (hit_vec),
-      .hit_o           (hit),
-      .hit_pend_o      (hit_pend),
-      .hit_way_o       (hit_way),
-      .lock_pin_o      (lock_pin),
-      .act_o           (act),
-      .nack_o          (nack),
-      .keep_o          (s2_keep),
-      .int_res_o       (int_res),
-      .eng_res_valid_o (eng_res_valid),
-      .eng_res_retry_o (eng_res_retry),
-      .pin_set_o       (pin_set),
-      .t_alloc_o       (t_alloc),
-      .t_touch_o       (t_touch),
-      .t_upd_o         (t_upd),
-      .t_way_o         (t_way),
-      .t_set_valid_o   (t_set_valid),
-      .t_clr_valid_o   (t_clr_valid),
-      .t_set_pend_o    (t_set_pend),
-      .t_clr_pend_o    (t_clr_pend),
-      .t_set_dirty_o   (t_set_dirty),
-      .t_clr_dirty_o   (t_clr_dirty),
-      .t_set_pin_o     (t_set_pin),
-      .t_clr_pin_o     (t_clr_pin),
-      .m_alloc_o       (m_alloc),
-      .m_alloc_wb_o    (m_alloc_wb),
-      .m_alloc_wb_idx_o(m_alloc_wb_idx),
-      .m_append_o      (m_append),
-      .m_append_mshr_o (m_append_mshr),
-      .m_deq_o         (m_deq),
-      .m_rel_o         (m_rel),
-      .w_alloc_o       (w_alloc),
-      .w_alloc_line_o  (w_alloc_line),
-      .w_alloc_walk_o  (w_alloc_walk),
-      .w_take_o        (w_take),
-      .w_take_idx_o    (w_take_idx),
-      .log_valid_o     (log_valid),
-      .log_err_o       (log_err)
-  );
-
-  // ==========================================================================
-  // MSHRs
-  // ==========================================================================
-  svr_mdc_mshr u_mshr (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .valid_o        (mshr_valid),
-      .idx_o          (mshr_idx),
-      .count_o        (mshr_count),
-      .part_count_o   (part_count),
-      .free_any_o     (mshr_free_any),
-      .free_idx_o     (mshr_free_idx),
-      .alloc_i        (m_alloc),
-      .alloc_idx_i    ({set, victim_way}),
-      .alloc_line_i   (lop.desc_line),
-      .alloc_part_i   (lop.part),
-      .alloc_region_i (lop.region),
-      .alloc_charged_i(s2_req_q.kind == KindHost),
-      .alloc_wb_i     (m_alloc_wb),
-      .alloc_wb_idx_i (m_alloc_wb_idx),
-      .append_i       (m_append),
-      .append_mshr_i  (m_append_mshr),
-      .append_req_i   (s2_req_q),
-      .dequeue_i      (m_deq),
-      .dequeue_mshr_i (s2_req_q.mshr),
-      .release_i      (m_rel),
-      .release_mshr_i (s2_req_q.mshr),
-      .fill_valid_o   (fill_valid),
-      .fill_mshr_o    (fill_mshr),
-      .fill_line_o    (fill_line),
-      .fill_part_o    (fill_part),
-      .fill_ack_i     (fill_ack),
-      .msch_rd_valid_i(msch_rd_valid_i),
-      .msch_rd_i      (msch_rd_i),
-      .replay_valid_o (rp_valid),
-      .replay_req_o   (rp_req),
-      .replay_take_i  (rp_take),
-      .inst_read_i    (inst_read_mshr),
-      .inst_mshr_i    (s4_req_q.mshr),
-      .inst_desc_o    (inst_desc_mshr),
-      .inst_lay_o     (inst_lay_mshr),
-      .inst_wb_o      (mshr_wb),
-      .inst_wb_idx_o  (mshr_wb_idx),
-      .wake_o         (mshr_wake)
-  );
-
-  // ==========================================================================
-  // Write-back buffer and downstream port
-  // ==========================================================================
-  svr_mdc_wb u_wb (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .free_any_o      (wb_free_any),
-      .free_idx_o      (wb_free_idx),
-      .alloc_i         (w_alloc),
-      .alloc_line_i    (w_alloc_line),
-      .alloc_walk_i    (w_alloc_walk),
-      .look_line_i     (lop.desc_line),
-      .look_hit_o      (wb_look_hit),
-      .look_idx_o      (wb_look_idx),
-      .take_i          (w_take),
-      .take_idx_i      (w_take_idx),
-      .data_we_i       (m_valid_q && m_act_q.wb_push),
-      .data_idx_i      (m_act_q.wb_idx),
-      .data_i          (m_desc),
-      .data_lay_i      (m_lay),
-      .inst_read_i     (inst_read_wb),
-      .inst_idx_i      (s4_act_q.inst_wb_idx),
-      .inst_desc_o     (inst_desc_wb),
-      .inst_lay_o      (inst_lay_wb),
-      .err_valid_o     (wb_err_valid),
-      .err_idx_o       (wb_err_idx),
-      .err_line_o      (wb_err_line),
-      .err_ack_i       (wb_err_ack),
-      .err_ack_idx_i   (wb_err_ack_idx),
-      .err_seen_i      (s2_valid_q && s2_req_q.kind == KindWbErr),
-      .err_seen_idx_i  (s2_req_q.wb),
-      .err_logged_o    (wb_err_logged),
-      .walk_busy_o     (wb_walk_busy),
-      .fill_valid_i    (fill_valid),
-      .fill_mshr_i     (fill_mshr),
-      .fill_line_i     (fill_line),
-      .fill_part_i     (fill_part),
-      .fill_ack_o      (fill_ack),
-      .mdc_msch_valid_o(mdc_msch_valid_o),
-      .mdc_msch_ready_i(mdc_msch_ready_i),
-      .mdc_msch_req_o  (mdc_msch_req_o),
-      .mdc_msch_wdata_o(mdc_msch_wdata_o),
-      .msch_wr_valid_i (msch_wr_valid_i),
-      .msch_wr_i       (msch_wr_i)
-  );
-
-  // ==========================================================================
-  // Internal operations
-  // ==========================================================================
-  svr_mdc_int u_int (
+  svr_mdc_cache u_cache (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
+      .s0_read_i            (issue),
+      .s0_set_i             (s0_req.cop.lop.desc_line[MdcSetW-1:0]),
+      .tag_busy_o           (tag_busy),
+      .s1_set_i             (s1_set),
+      .s2_valid_i           (s2_valid_q),
+      .s2_req_i             (s2_req_q),
+      .csr_mdc_part_i       (csr_mdc_part_i),
+      .sample_i             (csr_mdc_pool_i.sample),
+      .act_o                (act),
+      .keep_o               (s2_keep),
+      .way_pend_o           (way_pend),
+      .settle_o             (settle),
+      .settle_way_o         (settle_way),
+      .log_valid_o          (log_valid),
+      .log_err_o            (log_err),
+      .pin_valid_i          (pin_valid),
+      .pin_idx_i            (pin_idx),
+      .eng_res_valid_o      (eng_res_valid),
+      .eng_res_retry_o      (eng_res_retry),
+      .pin_set_o            (pin_set),
+      .replay_valid_o       (rp_valid),
+      .replay_req_o         (rp_req),
+      .replay_take_i        (rp_take),
+      .inst_read_mshr_i     (inst_read_mshr),
+      .inst_mshr_i          (s4_req_q.mshr),
+      .inst_desc_mshr_o     (inst_desc_mshr),
+      .inst_lay_mshr_o      (inst_lay_mshr),
+      .wake_o               (mshr_wake),
+      .data_we_i            (m_valid_q && m_act_q.wb_push),
+      .data_idx_i           (m_act_q.wb_idx),
+      .data_i               (m_desc),
+      .data_lay_i           (m_lay),
+      .inst_read_wb_i       (inst_read_wb),
+      .inst_wb_idx_i        (s4_act_q.inst_wb_idx),
+      .inst_desc_wb_o       (inst_desc_wb),
+      .inst_lay_wb_o        (inst_lay_wb),
+      .mdc_msch_valid_o     (mdc_msch_valid_o),
+      .mdc_msch_ready_i     (mdc_msch_ready_i),
+      .mdc_msch_req_o       (mdc_msch_req_o),
+      .mdc_msch_wdata_o     (mdc_msch_wdata_o),
+      .msch_rd_valid_i      (msch_rd_valid_i),
+      .msch_rd_i            (msch_rd_i),
       .msch_wr_valid_i      (msch_wr_valid_i),
       .msch_wr_i            (msch_wr_i),
-      .wb_err_valid_i       (wb_err_valid),
-      .wb_err_idx_i         (wb_err_idx),
-      .wb_err_line_i        (wb_err_line),
-      .wb_err_logged_i      (wb_err_logged),
-      .wb_err_ack_o         (wb_err_ack),
-      .wb_err_ack_idx_o     (wb_err_ack_idx),
-      .wb_walk_busy_i       (wb_walk_busy),
+      .run_i                (run_q),
       .csr_mdc_walk_req_i   (csr_mdc_walk_req_i),
       .csr_mdc_walk_inval_i (csr_mdc_walk_inval_i),
       .csr_mdc_walk_lo_i    (csr_mdc_walk_lo_i),
       .csr_mdc_walk_hi_i    (csr_mdc_walk_hi_i),
       .mdc_csr_walk_done_o  (mdc_csr_walk_done_o),
       .csr_mdc_clear_valid_i(csr_mdc_clear_valid_i),
-      .run_i                (run_q),
       .csr_mdc_clear_ready_o(csr_mdc_clear_ready_o),
       .csr_mdc_clear_line_i (csr_mdc_clear_line_i),
       .csr_mdc_clear_mode_i (csr_mdc_clear_mode_i),
       .mdc_csr_clear_done_o (mdc_csr_clear_done_o),
       .mdc_csr_clear_fail_o (mdc_csr_clear_fail_o),
+      .clear_applied_i      (clear_applied),
       .int_valid_o          (int_valid),
       .int_req_o            (int_req),
-      .int_take_i           (int_take),
-      .int_res_i            (int_res),
-      .clear_applied_i      (clear_applied),
-      .walk_inval_o         (walk_inval),
-      .walk_lo_o            (walk_lo),
-      .walk_hi_o            (walk_hi),
-      .walk_mask_o          (walk_mask)
+      .int_take_i           (int_take)
   );
 
   // ==========================================================================
@@ -665,7 +417,6 @@ module svr_mdc
   // Engine operations and lock slots
   // ==========================================================================
   assign m_eng = m_req_q.kind == KindEng;
-  assign settle = t_upd && t_clr_pend;
 
   svr_mdc_lock u_lock (
       .clk_i          (clk_i),
@@ -686,9 +437,9 @@ module svr_mdc
       .pin_eng_i      (s2_req_q.eng),
       .pin_idx_i      (act.idx),
       .pin_line_i     (lop.desc_line),
-      .pin_pend_i     (way_pend[t_way] && !settle),
+      .pin_pend_i     (way_pend[settle_way] && !settle),
       .settle_i       (settle),
-      .settle_idx_i   ({set, t_way}),
+      .settle_idx_i   ({set, settle_way}),
       .pin_valid_o    (pin_valid),
       .pin_idx_o      (pin_idx),
       .pin_pend_o     (pin_pend),
@@ -808,8 +559,7 @@ module svr_mdc
   // A promotion is dropped while first writes of the owner are parked for a
   // frame. The frames that the forced sweep frees must reach those writes,
   // and the copy engine must not spend its turns undoing the demotions.
-  assign mdc_tier_promote_valid_o = promote_valid &&
-                                    !hif_mdc_frame_wait_i[mdc_tier_promote_o.part];
+  assign mdc_tier_promote_valid_o = promote_valid && !hif_mdc_frame_wait_i[mdc_tier_promote_o.part];
 
   // ==========================================================================
   // Frees to svr_alloc

@@ -25,16 +25,7 @@ module svr_mdc_chk
     /* verilator lint_off UNUSEDSIGNAL */  // only the kind is checked
     input mdc_req_t                                 s2_req_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic       [   MdcWays-1:0]              hit_vec,
-    input logic                                     nack,
-    input logic                                     victim_ok,
     input logic       [   MdcWays-1:0]              way_pend,
-    input logic       [   MdcWays-1:0]              way_pin,
-    input logic       [   MdcWayW-1:0]              victim_way,
-    input logic                                     t_alloc,
-    input logic       [   NumMshr-1:0]              mshr_valid,
-    input logic       [   NumMshr-1:0][MdcIdxW-1:0] mshr_idx,
-    input logic       [   MdcWays-1:0]              lock_pin,
     input logic       [    NumEng-1:0]              pin_valid,
     input logic       [    NumEng-1:0][MdcIdxW-1:0] pin_idx,
     input logic       [    NumEng-1:0]              pin_pend,
@@ -47,6 +38,7 @@ module svr_mdc_chk
     input logic                                     mdc_alloc_frame_take_o,
     input logic       [     PartW-1:0]              mdc_alloc_frame_part_o,
     input logic       [   NumPart-1:0]              alloc_mdc_frame_valid_i,
+    input logic       [   NumPart-1:0][ChunkPtrW-1:0] alloc_mdc_frame_i,
     input logic       [  NumWrTrk-1:0]              hif_mdc_frame_head_i,
     input logic       [   NumPart-1:0]              hif_mdc_frame_wait_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only the tracker and the page are checked
@@ -72,19 +64,7 @@ module svr_mdc_chk
     input logic                                     mdc_csr_clear_fail_o
 );
 
-  logic mshr_dup;
   logic pin_unsettled;
-
-  always_comb begin
-    mshr_dup = 1'b0;
-    for (int unsigned a = 0; a < NumMshr; a++) begin
-      for (int unsigned b = a + 1; b < NumMshr; b++) begin
-        if (mshr_valid[a] && mshr_valid[b] && mshr_idx[a] == mshr_idx[b]) begin
-          mshr_dup = 1'b1;
-        end
-      end
-    end
-  end
 
   always_comb begin
     pin_unsettled = 1'b0;
@@ -138,21 +118,6 @@ module svr_mdc_chk
   // ==========================================================================
   // Hit stage invariants
   // ==========================================================================
-  a_hit_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q |-> $onehot0(hit_vec))
-  else $fatal(1, "%m: a_hit_onehot");
-
-  a_nack_host_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_valid_q && nack |-> s2_req_q.kind == KindHost && !s2_req_q.replay)
-  else $fatal(1, "%m: a_nack_host_only");
-
-  a_victim_eligible :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    t_alloc |-> victim_ok && !way_pend[victim_way] && !way_pin[victim_way] &&
-                !lock_pin[victim_way])
-  else $fatal(1, "%m: a_victim_eligible");
-
   // A copy read that left its queue at issue always finds its pinned page
   a_copy_no_retry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -179,27 +144,59 @@ module svr_mdc_chk
       mdc_alloc_free_valid_o && $stable(mdc_alloc_free_o))
   else $fatal(1, "%m: a_free_hold");
 
+  // A take leaves one cycle after its decision and reports an offer of that
+  // cycle. It never reports the partition or the frame of the take before
+  // it, whose offers svr_alloc still shows.
+  logic [NumPart-1:0]                offer_valid_q;
+  logic [NumPart-1:0][ChunkPtrW-1:0] offer_q;
+  logic                              wait_q;
+  logic                              head_q;
+  logic                              took_q;
+  logic [  PartW-1:0]                took_part_q;
+  logic [ChunkPtrW-1:0]              took_frame_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_valid_q <= '0;
+      offer_q       <= '0;
+      wait_q        <= 1'b0;
+      head_q        <= 1'b0;
+      took_q        <= 1'b0;
+      took_part_q   <= '0;
+      took_frame_q  <= '0;
+    end else begin
+      offer_valid_q <= alloc_mdc_frame_valid_i;
+      offer_q       <= alloc_mdc_frame_i;
+      wait_q        <= hif_mdc_frame_wait_i[m_req_q.cop.lop.part];
+      head_q        <= hif_mdc_frame_head_i[m_req_q.cop.lop.trk[WrTrkW-1:0]];
+      took_q        <= mdc_alloc_frame_take_o;
+      took_part_q   <= mdc_alloc_frame_part_o;
+      took_frame_q  <= offer_q[mdc_alloc_frame_part_o];
+    end
+  end
+
   a_take_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mdc_alloc_frame_take_o |-> alloc_mdc_frame_valid_i[mdc_alloc_frame_part_o])
+    mdc_alloc_frame_take_o |-> offer_valid_q[mdc_alloc_frame_part_o])
   else $fatal(1, "%m: a_take_offered");
+
+  a_take_hidden :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mdc_alloc_frame_take_o && took_q |-> mdc_alloc_frame_part_o != took_part_q &&
+                                         offer_q[mdc_alloc_frame_part_o] != took_frame_q)
+  else $fatal(1, "%m: a_take_hidden");
 
   // while writes of a partition are parked for a frame, only the oldest
   // takes one
   a_take_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mdc_alloc_frame_take_o && hif_mdc_frame_wait_i[mdc_alloc_frame_part_o] |->
-      hif_mdc_frame_head_i[m_req_q.cop.lop.trk[WrTrkW-1:0]])
+    mdc_alloc_frame_take_o && wait_q |-> head_q)
   else $fatal(1, "%m: a_take_head");
 
   a_append_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mdc_tier_append_valid_o |-> tier_mdc_append_ok_i[mdc_tier_append_o.part])
   else $fatal(1, "%m: a_append_room");
-
-  a_mshr_unique :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !mshr_dup)
-  else $fatal(1, "%m: a_mshr_unique");
 
   // ==========================================================================
   // Cover points
@@ -260,12 +257,6 @@ module svr_mdc_chk
 
   c_clear_failed :
   cover property (@(posedge clk_i) disable iff (!rst_ni) mdc_csr_clear_fail_o);
-
-  c_victim_blocked :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q && nack && !victim_ok);
-
-  c_mshr_all_busy :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) mshr_valid == '1);
 
   // a copy read held at its queue head while the pinned way still fills
   c_copy_pin_pending :

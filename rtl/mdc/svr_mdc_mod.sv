@@ -39,14 +39,14 @@ module svr_mdc_mod
     output logic       plc_dirty_o,
 
     // pool and tiering state
-    input logic [NumPart-1:0]                alloc_mdc_frame_valid_i,
-    input logic [NumPart-1:0][ChunkPtrW-1:0] alloc_mdc_frame_i,
-    input logic [NumPart-1:0]                tier_mdc_append_ok_i,
-    input logic [NumPart-1:0]                tier_mdc_lapfail_i,
-    input logic [NumPart-1:0]                rpk_mdc_capfail_i,
-    input svr_pgref_t [NumPart-1:0]          rpk_mdc_capfail_pg_i,
-    input logic                              frame_claim_i,
-    input logic [   HotW-1:0]                promote_i,
+    input logic       [NumPart-1:0]                alloc_mdc_frame_valid_i,
+    input logic       [NumPart-1:0][ChunkPtrW-1:0] alloc_mdc_frame_i,
+    input logic       [NumPart-1:0]                tier_mdc_append_ok_i,
+    input logic       [NumPart-1:0]                tier_mdc_lapfail_i,
+    input logic       [NumPart-1:0]                rpk_mdc_capfail_i,
+    input svr_pgref_t [NumPart-1:0]                rpk_mdc_capfail_pg_i,
+    input logic                                    frame_claim_i,
+    input logic       [   HotW-1:0]                promote_i,
 
     // descriptor update, output and NACK
     output logic      m_wr_o,
@@ -64,55 +64,59 @@ module svr_mdc_mod
     output logic      clear_frees_o,
 
     // frame take, ring append, promotion, repack and force
-    output logic                     mdc_alloc_frame_take_o,
-    output logic       [  PartW-1:0] mdc_alloc_frame_part_o,
-    output logic                     mdc_tier_append_valid_o,
-    output svr_pgref_t               mdc_tier_append_o,
-    output logic                     mdc_tier_promote_valid_o,
-    output svr_pgref_t               mdc_tier_promote_o,
-    output logic       [NumPart-1:0] mdc_tier_force_o,
-    output logic                     mdc_rpk_req_valid_o,
-    output svr_rpkreq_t              mdc_rpk_req_o
+    output logic                      mdc_alloc_frame_take_o,
+    output logic        [  PartW-1:0] mdc_alloc_frame_part_o,
+    output logic                      mdc_tier_append_valid_o,
+    output svr_pgref_t                mdc_tier_append_o,
+    output logic                      mdc_tier_promote_valid_o,
+    output svr_pgref_t                mdc_tier_promote_o,
+    output logic        [NumPart-1:0] mdc_tier_force_o,
+    output logic                      mdc_rpk_req_valid_o,
+    output svr_rpkreq_t               mdc_rpk_req_o
 );
 
-  svr_desc_t                m_new_desc;
-  mdc_lay_t                 m_new_lay;
-  svr_desc_t                m_inst_desc;
-  mdc_lay_t                 m_inst_lay;
-  logic                     m_wr;
-  svr_mop_t                 m_mop;
-  logic                     m_change;
-  logic                     m_nack;
-  svr_nack_e                m_nack_cause;
-  svr_mop_t                 m_out_mop;
-  logic                     out_push;
-  mdc_lay_t                 plc_lay;
-  logic                     plc_change;
-  logic                     plc_nack;
-  svr_nack_e                plc_nack_cause;
-  logic                     plc_take;
-  logic                     plc_append;
-  logic                     plc_promote;
-  logic                     plc_repack;
-  logic                     plc_force;
-  logic                     plc_force_own;
-  logic                     plc_dirty;
-  svr_desc_t                m_clear_desc;
-  mdc_lay_t                 m_clear_lay;
-  svr_free_t                m_clear_free;
-  logic                     m_clear_frees;
-  logic                     free_push;
-  svr_free_t                free_in;
-  logic                     free_clear_in;
-  logic                     promote_valid_q;
-  svr_pgref_t               promote_q;
-  logic                     rpk_valid_q;
-  svr_rpkreq_t              rpk_q;
-  logic       [NumPart-1:0] force_q;
-  logic       [NumPart-1:0] frame_wait_q;
-  logic                     rpk_end;
-  logic                     rpk_no_frame;
-  logic       [NumPart-1:0] capfail_page;
+  svr_desc_t                   m_new_desc;
+  mdc_lay_t                    m_new_lay;
+  svr_desc_t                   m_inst_desc;
+  mdc_lay_t                    m_inst_lay;
+  logic                        m_wr;
+  svr_mop_t                    m_mop;
+  logic                        m_change;
+  logic                        m_nack;
+  svr_nack_e                   m_nack_cause;
+  svr_mop_t                    m_out_mop;
+  logic                        out_push;
+  mdc_lay_t                    plc_lay;
+  logic                        plc_change;
+  logic                        plc_nack;
+  svr_nack_e                   plc_nack_cause;
+  logic                        plc_take;
+  logic                        plc_append;
+  logic                        plc_promote;
+  logic                        plc_repack;
+  logic                        plc_force;
+  logic                        plc_force_own;
+  logic                        plc_dirty;
+  svr_desc_t                   m_clear_desc;
+  mdc_lay_t                    m_clear_lay;
+  svr_free_t                   m_clear_free;
+  logic                        m_clear_frees;
+  logic                        free_push;
+  svr_free_t                   free_in;
+  logic                        free_clear_in;
+  logic                        promote_valid_q;
+  svr_pgref_t                  promote_q;
+  logic                        rpk_valid_q;
+  svr_rpkreq_t                 rpk_q;
+  logic        [  NumPart-1:0] force_q;
+  logic        [  NumPart-1:0] frame_wait_q;
+  logic                        rpk_end;
+  logic                        rpk_no_frame;
+  logic        [  NumPart-1:0] capfail_page;
+  logic                        offer_valid;
+  logic                        take_q;
+  logic        [    PartW-1:0] take_part_q;
+  logic        [ChunkPtrW-1:0] take_frame_q;
 
   // ==========================================================================
   // Page of the last capacity abort
@@ -126,6 +130,16 @@ module svr_mdc_mod
   end
 
   // ==========================================================================
+  // Frame offer of the writer
+  // ==========================================================================
+  // A take leaves registered and svr_alloc pops the frame one cycle later,
+  // when it still shows the offer. In that cycle the offer of the same
+  // partition and every offer of the same frame are ignored here.
+  assign offer_valid = alloc_mdc_frame_valid_i[m_req_i.cop.lop.part] &&
+                       !(take_q && (take_part_q == m_req_i.cop.lop.part ||
+                                    take_frame_q == alloc_mdc_frame_i[m_req_i.cop.lop.part]));
+
+  // ==========================================================================
   // Placement and new descriptor
   // ==========================================================================
   svr_plc u_plc (
@@ -136,7 +150,7 @@ module svr_mdc_mod
       .sample_i     (m_act_i.sample),
       .locked_i     (lk_locked_i),
       .hold_i       (lk_hold_i),
-      .frame_valid_i(alloc_mdc_frame_valid_i[m_req_i.cop.lop.part]),
+      .frame_valid_i(offer_valid),
       .frame_i      (alloc_mdc_frame_i[m_req_i.cop.lop.part]),
       .append_ok_i  (tier_mdc_append_ok_i[m_req_i.cop.lop.part]),
       .lapfail_i    (tier_mdc_lapfail_i[m_req_i.cop.lop.part]),
@@ -246,10 +260,22 @@ module svr_mdc_mod
   assign free_in = m_act_i.modify == ModClear ? m_clear_free : lk_free_data_i;
   assign free_clear_in = m_act_i.modify == ModClear;
 
-  // Frame take and ring append are seen by their units in this cycle,
-  // because both offers hold for the cycle they are shown in.
-  assign mdc_alloc_frame_take_o = m_valid_i && !m_eng_i && m_act_i.out && plc_take;
-  assign mdc_alloc_frame_part_o = m_req_i.cop.lop.part;
+  // The ring append is seen by svr_tier in this cycle, because the ring room
+  // holds only for the cycle it is shown in.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q       <= 1'b0;
+      take_part_q  <= '0;
+      take_frame_q <= '0;
+    end else begin
+      take_q       <= m_valid_i && !m_eng_i && m_act_i.out && plc_take;
+      take_part_q  <= m_req_i.cop.lop.part;
+      take_frame_q <= alloc_mdc_frame_i[m_req_i.cop.lop.part];
+    end
+  end
+
+  assign mdc_alloc_frame_take_o = take_q;
+  assign mdc_alloc_frame_part_o = take_part_q;
   assign mdc_tier_append_valid_o = m_valid_i && m_act_i.out && (m_eng_i ? lk_append_i : plc_append);
   always_comb begin
     mdc_tier_append_o = lk_append_pg_i;

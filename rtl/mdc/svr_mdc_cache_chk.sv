@@ -1,0 +1,77 @@
+// ============================================================================
+// svr_mdc_cache_chk.sv : hit stage and MSHR assertions
+// ============================================================================
+
+/* verilator lint_off SYNCASYNCNET */  // assertions sample the reset
+module svr_mdc_cache_chk
+  import svr_pkg::*;
+  import svr_mdc_pkg::*;
+(
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic                                s2_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the kind is checked
+    input mdc_req_t                            s2_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     [MdcWays-1:0]              hit_vec,
+    input logic                                nack,
+    input logic                                victim_ok,
+    input logic     [MdcWays-1:0]              way_pend,
+    input logic     [MdcWays-1:0]              way_pin,
+    input logic     [MdcWayW-1:0]              victim_way,
+    input logic                                t_alloc,
+    input logic     [NumMshr-1:0]              mshr_valid,
+    input logic     [NumMshr-1:0][MdcIdxW-1:0] mshr_idx,
+    input logic     [MdcWays-1:0]              lock_pin
+);
+
+  logic mshr_dup;
+
+  always_comb begin
+    mshr_dup = 1'b0;
+    for (int unsigned a = 0; a < NumMshr; a++) begin
+      for (int unsigned b = a + 1; b < NumMshr; b++) begin
+        if (mshr_valid[a] && mshr_valid[b] && mshr_idx[a] == mshr_idx[b]) begin
+          mshr_dup = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Hit stage invariants
+  // ==========================================================================
+  a_hit_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_i |-> $onehot0(hit_vec))
+  else $fatal(1, "%m: a_hit_onehot");
+
+  a_nack_host_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_valid_i && nack |-> s2_req_i.kind == KindHost && !s2_req_i.replay)
+  else $fatal(1, "%m: a_nack_host_only");
+
+  a_victim_eligible :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    t_alloc |-> victim_ok && !way_pend[victim_way] && !way_pin[victim_way] &&
+                !lock_pin[victim_way])
+  else $fatal(1, "%m: a_victim_eligible");
+
+  // ==========================================================================
+  // MSHRs
+  // ==========================================================================
+  a_mshr_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !mshr_dup)
+  else $fatal(1, "%m: a_mshr_unique");
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  c_victim_blocked :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_i && nack && !victim_ok);
+
+  c_mshr_all_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) mshr_valid == '1);
+
+endmodule
+
+bind svr_mdc_cache svr_mdc_cache_chk u_mdc_cache_chk (.*);
