@@ -68,8 +68,10 @@ module svr_tier_chk
   ))
   else $fatal(1, "%m: a_cmd_hold");
 
+  // Sampled at the falling edge: flops held in reset from power-up take their
+  // reset value only at the first rising edge in simulation.
   a_no_valid_in_reset :
-  assert property (@(posedge clk_i)
+  assert property (@(negedge clk_i)
     !rst_ni |-> !tier_mdc_valid_o && !tier_msch_valid_o && !tier_csr_err_valid_o &&
                 tier_mdc_append_ok_o == '0 && tier_mdc_lapfail_o == '0)
   else $fatal(1, "%m: a_no_valid_in_reset");
