@@ -558,7 +558,9 @@ cycles. A parked write is answered SLVERR (code 13, the line unchanged)
 only when a sweep lap of the partition that began after it parked freed no
 frame and no frame is free at its retry. A lap that starts a demotion ends
 when that demotion commits or aborts, and a pending deferred free of a frame
-of the partition counts as freed.
+of the partition counts as freed. A lap that skipped a page for a region
+commit (section 4.2) or for want of background tokens (section 12.5) proves
+no shortage, and another lap follows it.
 
 12.4 Page moves
 ---------------
@@ -630,7 +632,11 @@ grant reaches the bucket two cycles after it is made, so a host bucket can
 go one token below zero. Every downstream request carries the priority of its operation
 (in share, excess, background), and the scheduler prefers them in that
 order under its age limit. A move takes 160 background tokens at its
-start. Every downstream access of a move (copy reads and writes, and
+start. The sweep looks up a page only while its owner's background bucket
+holds that cost. A demotion whose owner no longer holds it when the engine
+could take the demotion is skipped, and the page stays in the ring until
+the next lap, so that one partition without tokens does not stop the sweep
+of the others. Every downstream access of a move (copy reads and writes, and
 descriptor, stack and ring traffic of the tiering units) is counted in
 ``CNT_p_BG_LINES`` of the page's owner, and so are stack and ring accesses
 of the partition. A change of a bucket or a mode takes effect at the next
@@ -659,9 +665,11 @@ they fall to ``PART_FRAME_LOW``, or while it is forced (section 12.3). At
 the reset values (both 0) a partition is swept whenever it holds a frame,
 so software sets both before it enables a tiered region. It
 takes the oldest entry and looks the page up. An entry whose page is no
-longer that partition's uncompressed page is dropped and the page's ring
-bit cleared. A page whose classes are all 0 has its frame freed and its
-descriptor written as zero. Otherwise a page with hotness 0 (or any page
+longer that partition's uncompressed page is dropped. The page's ring bit
+is cleared when the page is compressed, and is kept when the page is an
+uncompressed page of another partition, because it then marks that
+partition's entry. A page whose classes are all 0 has its frame freed and
+its descriptor written as zero. Otherwise a page with hotness 0 (or any page
 while forced) is demoted, and any other page has its hotness decremented
 and is appended again. A page that is not demoted after all stays in the
 ring. A frame quota above the ring size is refused (section 11.6), so a

@@ -38,6 +38,7 @@ Port                            Dir   Type                            Meaning
 ``hif_mdc_frame_wait_i``        in    ``logic [NumPart-1:0]``         a write of *p* is parked for a frame
 ``hif_mdc_frame_head_i``        in    ``logic [NumWrTrk-1:0]``        write tracker *t* is the oldest write of
                                                                       its partition parked for a frame
+``hif_mdc_frame_member_i``      in    ``logic [NumWrTrk-1:0]``        write tracker *t* is parked for a frame
 ``mdc_tier_append_valid_o``     out   ``logic``                       valid only, append the page to its
                                                                       owner's ring, in the cycle of the decision
 ``mdc_tier_append_o``           out   ``svr_pgref_t``
@@ -46,6 +47,9 @@ Port                            Dir   Type                            Meaning
 ``mdc_tier_promote_o``          out   ``svr_pgref_t``                 page and owner
 ``mdc_tier_force_o``            out   ``logic [NumPart-1:0]``         pulse, a write of *p* got ``NackFrame``,
                                                                       or *p* waits for a repack's frame
+``mdc_tier_park_o``             out   ``logic [NumPart-1:0]``         pulse, a write of *p* that was not parked
+                                                                      got ``NackFrame``, or a repack of *p*
+                                                                      became a promotion that found no frame
 ``tier_mdc_lapfail_i``          in    ``logic [NumPart-1:0]``         a lap of *p* freed nothing, no frame free
 ``mdc_rpk_req_valid_o``         out   ``logic``                       valid only, repack request
 ``mdc_rpk_req_o``               out   ``svr_rpkreq_t``                page, owner and the write's line
@@ -59,11 +63,11 @@ Port                            Dir   Type                            Meaning
 
 The append is combinational from the modify slot, because the ring room it
 consumes holds only for the cycle in which it is shown. The frame take, the
-engine response, the promotion and repack requests and the force pulse
-leave one cycle after the decision. ``svr_alloc`` keeps an offered frame
-for the take of the next cycle and still shows it in that cycle, so the
-modify slot treats the offer of the partition that just took a frame, and
-every offer of that frame, as absent for one cycle.
+engine response, the promotion and repack requests and the force and
+parking pulses leave one cycle after the decision. ``svr_alloc`` keeps an
+offered frame for the take of the next cycle and still shows it in that
+cycle, so the modify slot treats the offer of the partition that just took
+a frame, and every offer of that frame, as absent for one cycle.
 ``mdc_hif_wake_o`` pulses one cycle after every commit and abort, as well as
 at every MSHR release.
 
@@ -74,7 +78,10 @@ at every MSHR release.
 a written line. *n* is the number of non-null chunk pointers and *S* the sum
 of the 64 classes. Slot *k* is usable when 512·*n* − 64·(*k* + 1) ≥ 8·*S*.
 The following table gives the decision for each page and operation. A copy
-read is placed as a read and is not counted for hotness.
+read is placed as a read and is not counted for hotness. A copy read of a
+poisoned page is placed as if the page were not poisoned, because the commit
+of its move fails on the poison bit and a refused read would be logged as a
+copy error.
 
 =======================  ==================  =================================================================
 Page                     Operation           Decision
@@ -88,9 +95,11 @@ compressed, *n* = 0      write, *c* ≠ 0      frame offered to the writer *p*, 
                                              ring of *p* has room: the frame is taken, the page becomes
                                              uncompressed with owner *p*, ``chunk[0]`` = frame, every other
                                              class 0, ring bit set, append raised, ``PlaceFrame``. Else
-                                             ``tier_mdc_lapfail_i[p]``: SLVERR, ``ErrSpace``. Else NACK
-                                             ``NackFrame``, with ``mdc_tier_force_o[p]`` when no frame is
-                                             offered, or ``NackRing`` when only the ring refused
+                                             write parked for a frame and ``tier_mdc_lapfail_i[p]``:
+                                             SLVERR, ``ErrSpace``. Else NACK ``NackFrame``, with
+                                             ``mdc_tier_force_o[p]`` when no frame is offered and
+                                             ``mdc_tier_park_o[p]`` when the write was not parked, or
+                                             ``NackRing`` when only the ring refused
 compressed               read, merge, copy   own slot: ``PlaceSlot`` at class 8. Else ``PlacePacked`` at *L*,
                                              ``PlaceNone`` at *L* = 0
 compressed               write, *c* ≤ *L*    ``PlacePacked`` at *L* (``PlaceNone`` at *L* = 0), own slot freed
@@ -288,9 +297,9 @@ frame, an MSHR or the ring. It leaves when its write completes, or at a
 ``NackMove`` or ``NackRepack``, which show that the page has storage now.
 A 64 x 64 age matrix records, for each member, the members of its partition
 that entered before it. A member with none left is the head of its
-partition. Heads and the per-partition wait bits are registered from the
-next state, so they show a write two cycles after the modify slot refused
-it.
+partition. Members, heads and the per-partition wait bits are registered
+from the next state, so they show a write two cycles after the modify slot
+refused it.
 
 A parked member is woken only as the head. ``alloc_hif_wake_i[p]`` pulses
 when the frame offer of *p* rises. That pulse, or the exit of the head of
@@ -298,7 +307,7 @@ when the frame offer of *p* rises. That pulse, or the exit of the head of
 so a wake that comes while the head is in flight is not lost. The head also
 wakes on ``mdc_hif_wake_i``. Every member keeps its 1,024-cycle timer, so
 the writes behind the head are retried, and refused again, or answered
-SLVERR after a failed lap.
+SLVERR once a lap that began after they parked has failed.
 
 In the modify slot the offer of *p* is claimed when a write of *p* is parked
 and the write being placed is not the head. The NACK register is included,
@@ -306,6 +315,11 @@ because a write refused one cycle earlier is not yet shown by
 ``svr_hif``. A claimed offer is not taken, and the write is NACKed with
 ``NackFrame``, so it parks behind the others. The SLVERR rule of section
 6.2 applies to a claimed write as to any write that takes no frame.
+
+A write counts as parked when ``hif_mdc_frame_member_i`` shows its tracker.
+A write that is not parked yet is never refused for space. It parks, and
+forces the sweep when no frame is offered, even while lapfail is set from an
+earlier lap, and its parking pulse makes the sweep judge it by a later lap.
 
 The following table gives the events of one freed frame.
 

@@ -54,8 +54,9 @@ Interface              Type               Flow control   Meaning
 ``mdc_hif_nack``       ``svr_nack_t``     valid only     Operation refused for an MSHR (quota or none free) and
                                                          removed from the pipeline.
 ``mdc_hif_wake``       pulse              none           An MSHR was released.
-``hif_mdc_frame``      head and wait      level          Oldest write tracker of each partition parked for a
-                       vectors                           frame, and the partitions with such writes.
+``hif_mdc_frame``      head, member and   level          Oldest write tracker of each partition parked for a
+                       wait vectors                      frame, every tracker parked for a frame, and the
+                                                         partitions with such writes.
 ``alloc_hif_wake``     partition vector   none           The frame offer of a partition rose.
 ``ldec_msch``          ``svr_dreq_t``,    valid/ready    Host-path beat request, in hit-stage order.
                        ``svr_wdata_t``

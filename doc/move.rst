@@ -293,8 +293,9 @@ repack and stay open past the completion bound.
 A round-robin arbiter picks, among partitions with a pending page and
 background tokens (``qos_rpk_bg_ok_i``), the next one after the last served,
 and issues a MoveRepack command to its engine when the engine is idle. The
-slot is freed at issue. The descriptor line of the command is
-``desc_base`` × 64 + page index of the request's region.
+slot is freed at issue, and a request that arrives in the cycle of the
+issue takes it, unless it is for the page being issued. The descriptor line
+of the command is ``desc_base`` × 64 + page index of the request's region.
 
 A pending page whose region is held for a region commit
 (``csr_rpk_region_hold_i``) takes no part in the round robin and keeps its
@@ -395,6 +396,8 @@ Test                     Checks
 ``move_rpk_order``       pages of one partition served in circular page
                          order after the last issued page, a sooner page
                          replacing the pending one
+``move_rpk_issue_slot``  request in the issue cycle takes the freed slot, one
+                         for the issued page dropped with its line
 ``move_random``          both engines, random pages, writes and latencies
 ``move_rate``            cycle bounds of 1.9, three writes in flight
 ``move_lock_refused``    lock refused, poison during a move, commit retried

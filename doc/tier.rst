@@ -50,6 +50,7 @@ Port                            Dir  Type                                 Use
 ``mdc_tier_promote_valid_i``    in   ``logic``                            valid only
 ``mdc_tier_promote_i``          in   ``svr_pgref_t``                      promotion candidate
 ``mdc_tier_force_i``            in   ``logic [NumPart]``                  pulse, write of p NACKed for a frame
+``mdc_tier_park_i``             in   ``logic [NumPart]``                  pulse, a write of p parks for a frame
 ``tier_mdc_lapfail_o``          out  ``logic [NumPart]``                  level, see section 5
 ``tier_mdc_valid_o``            out  ``logic``                            engine op or LopAge
 ``tier_mdc_ready_i``            in   ``logic``
@@ -207,42 +208,61 @@ other          appended again
 =============  ==============================================================
 
 The sweep holds one demotion at a time and keeps popping while the engine
-moves it. A demotion whose region is held before the engine has taken it is
-appended again. Its engine results are MvCommitted (dropped, counts as freed for
-the lap) and MvSkipped, MvNoSpace, MvAborted or MvBusy (appended again).
-A page that is appended again sits behind every entry of the current lap, so
+moves it. A demotion is appended again when its region is held, or its
+partition has no background tokens, before the engine has taken it. Waiting
+for the tokens would stop the sweep of every partition. The engine results
+of a demotion are MvCommitted (dropped, counts as freed for the lap) and
+MvSkipped, MvNoSpace, MvAborted or MvBusy (appended again). A page that is appended again sits behind every entry of the current lap, so
 a demotion that did not commit is retried in the next lap.
 
 5 Forced Sweep and Laps
 =======================
 
-A pulse on ``mdc_tier_force_i[p]`` starts a forced episode when p is not
-forced. In the next cycle a lap begins with a count of the ring's entries
-plus the entries of p still in the sweep (look-up, append again, demotion).
-Every pop of p decrements it, and p is not popped beyond it. The lap ends
-when the count is zero, or the ring is empty, and no work of p is in the
-sweep. A demotion begun in the lap therefore ends, by commit or abort,
-before the lap does. A demotion that commits, or a look-up answered
-EngFreed, counts as a freed frame at once, because the frame's deferred free
-is then pending.
+A pulse on ``mdc_tier_force_i[p]`` forces the sweep of p. In the next cycle
+a lap begins with a count of the ring's entries plus the entries of p still
+in the sweep (look-up, append again, demotion), and the lapfail of p is
+cleared. Every pop of p decrements the count, and p is not popped beyond
+it. The lap ends when the count is zero, or the ring is empty, and no work
+of p is in the sweep. A demotion begun in the lap therefore ends, by commit
+or abort, before the lap does. A demotion that commits, or a look-up
+answered EngFreed, counts as a freed frame at once, because the frame's
+deferred free is then pending.
 
-At the end of the lap the force ends. When no frame was freed during the lap
-and no growth frame is free or offered, ``tier_mdc_lapfail_o[p]`` is set. It
-is cleared while a growth frame is free for p (``alloc_tier_freed_i``) or
-offered (``alloc_mdc_frame_valid_i``), and the output is masked by both.
-The offer alone would not do, because it drops while the allocator refreshes
-a top entry or recomputes its counters, and a write retried in such a cycle
-would be refused with frames free. While a growth frame is free for p, a
-force starts no lap, and a growth frame that becomes free during the lap
-ends the episode with no lapfail. A further force while a lap runs does not restart
-it. Retries of a parked write raise the force again, and a restart on each
-of them would never let a long lap end. A write that parks while a forced
-lap is running is therefore judged by that lap.
+``svr_mdc`` pulses ``mdc_tier_park_i[p]`` when a write of p that was not
+parked yet is NACKed for a frame (a new parking), and pulses the force
+alone when a parked write is refused again at its retry. A new parking
+during a lap marks the lap, because that write may be refused only by a lap
+that began after it parked. A retry does not mark the lap, otherwise a lap
+longer than the 1,024-cycle retry timer would never end a wait with a
+refusal. The end of a lap is given in the following table.
 
-A lap that passed over an entry of a held region, or gave up a demotion for
-a hold, and freed no frame does not set ``tier_mdc_lapfail_o``. The force
-stays on and the next lap begins, so a write is not refused because its
-partition's pages were held for a short region commit.
+=====================================================  ========================================
+Lap                                                    End
+=====================================================  ========================================
+freed a frame                                          force off, no lapfail
+freed nothing and was marked by a new parking, passed  force stays on, next lap begins, no
+over an entry of a held region, or gave up a           lapfail
+demotion for a hold or for background tokens
+freed nothing otherwise                                force off, ``tier_mdc_lapfail_o[p]`` set
+=====================================================  ========================================
+
+A lap that skipped pages for a hold or for tokens proves no shortage, so a
+write is not refused because its partition's pages were held for a short
+region commit or its bucket ran dry. A new parking at the end of a lap is
+treated as a mark.
+
+While lapfail is set, only a new parking forces the sweep again. A retry
+that left the modify slot before the refusal reached it is ignored, so that
+the parked writes see the refusal at their next retry. A further force while
+a lap runs does not restart it.
+
+Lapfail is cleared while a growth frame is free for p
+(``alloc_tier_freed_i``) or offered (``alloc_mdc_frame_valid_i``), and the
+output is masked by both. The offer alone would not do, because it drops
+while the allocator refreshes a top entry or recomputes its counters, and a
+write retried in such a cycle would be refused with frames free. While a
+growth frame is free for p, a force starts no lap, and a growth frame that
+becomes free during the lap ends the force with no lapfail.
 
 6 Promotion Queue and Engine Commands
 =====================================
@@ -312,7 +332,7 @@ append seen at the ring (from ``svr_mdc`` and from the sweep) with its
 position computed independently, and every LopAge is checked against it.
 Entries of a failed line are removed from the reference. Every test ends by
 popping every ring empty. A lap reference checks each rise of lapfail
-against the forced look-ups since the force. The tests are given in the
+against the forced look-ups since the force or the latest new parking. The tests are given in the
 following table.
 
 ==============================  ==============================================================
@@ -333,6 +353,12 @@ Test                            Checks
                                 output masked in the cycle a growth frame becomes free
 ``tier_promo_dup``              order, duplicates queued and in flight, full queue, no space, hold
 ``tier_ring_err``               fill and spill errors logged with their line, lost entries skipped
+``tier_lapfail_fresh``          the lapfail of a failed lap is cleared when a new parking starts
+                                a lap, and that lap frees frames from pages made compressible
+``tier_dem_tokens``             a demotion of a partition without tokens goes back to the ring,
+                                and another partition's forced lap ends with lapfail
+``tier_lap_park``               retries neither prolong a lap nor start one under lapfail, and a
+                                parking in the middle of a lap defers lapfail to the next lap
 ``tier_region_hold``            entries of a held region kept in the ring and passed in order, no
                                 look-up, move or busy on it, promotions dropped, a forced lap
                                 over held entries ends with no lapfail, all resumes after the

@@ -283,8 +283,9 @@ reservations, headroom                       ``alloc_raise``, ``alloc_headroom``
 Chunk halves, free-range push  12.1, 12.2    ``alloc_halves``, ``alloc_push``            ``tb_tier_chunk_halves``,
                                                                                          ``tb_tier_free_push``
 Frame shortage, parked write,  12.3          ``tier_force_lap``, ``tier_lap_count``,     ``tb_tier_quota_park``,
-forced lap, SLVERR                           ``tier_force_promote``, ``hif_hold``        ``tb_tier_quota_lap``,
-                                                                                         ``tb_tier_random``
+forced lap, SLVERR                           ``tier_lapfail_fresh``, ``tier_lap_park``,  ``tb_tier_quota_lap``,
+                                             ``tier_force_promote``,                     ``tb_tier_random``
+                                             ``mdc_tier_frame_claim``, ``hif_hold``
 Promotion and demotion         12.4          ``move_demote_mixed``, ``move_promote``,    ``tb_tier_promote_demote``,
                                              ``move_skip``, ``move_random``,             ``tb_tier_promote_pending``,
                                              ``tier_age_demote``, ``tier_promo_dup``     ``tb_tier_incompressible``
@@ -295,14 +296,15 @@ hold                                         ``move_recopy_noslot``,            
 Repack, repack becoming a      12.4          ``move_repack_slots``,                      ``tb_tier_slots_repack``,
 promotion, capacity abort                    ``move_repack_promote``,                    ``tb_tier_repack_at_quota``,
                                              ``move_rpk_slots``, ``move_rpk_hold``,      ``tb_tier_repack_rr``,
-                                             ``move_alloc_fail``                         ``tb_tier_r34``
+                                             ``move_rpk_issue_slot``,                    ``tb_tier_r34``
+                                             ``move_alloc_fail``
 Copy errors and poison         12.4, 12.7    ``move_copy_err``, ``move_write_err``,      ``tb_tier_copy_slverr``,
                                              ``mdc_tier_commit_poison``                  ``tb_tier_dest_slverr``
 Lock refusal, fence            12.4          ``move_lock_refused``, ``move_fence``       ``tb_tier_cx_stalled_slot``
 Regulation, buckets, hard      12.5          ``qos_bucket``, ``qos_hard_cap``,           ``tb_qos_change``, ``tb_qos_bg``,
 and work-conserving modes                    ``qos_borrow``, ``qos_change``,             ``tb_qos_isolation``
                                              ``qos_bg``, ``qos_random``,
-                                             ``move_bucket``
+                                             ``move_bucket``, ``tier_dem_tokens``
 Free-list stacks, spill,       12.6          ``alloc_spill_fill``, ``alloc_sync``,       ``tb_tier_free_push``
 fill, sync
 Sweep rings and laps           12.6          ``tier_ring_basic``, ``tier_ring_onchip``,  ``tb_tier_r33``,

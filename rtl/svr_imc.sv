@@ -169,6 +169,7 @@ module svr_imc
   svr_nack_t             mdc_hif_nack;
   logic                  mdc_hif_wake;
   logic [NumWrTrk-1:0]   hif_mdc_frame_head;
+  logic [NumWrTrk-1:0]   hif_mdc_frame_member;
   logic [NumPart-1:0]    hif_mdc_frame_wait;
 
   // copy engines and the sweep into svr_mdc
@@ -192,6 +193,7 @@ module svr_imc
   logic                   mdc_tier_promote_valid;
   svr_pgref_t             mdc_tier_promote;
   logic [NumPart-1:0]     mdc_tier_force;
+  logic [NumPart-1:0]     mdc_tier_park;
   logic [NumPart-1:0]     tier_mdc_lapfail;
   logic                   mdc_rpk_req_valid;
   svr_rpkreq_t            mdc_rpk_req;
@@ -341,6 +343,7 @@ module svr_imc
     .msch_hif_wcredit_part_i  (msch_hif_wcredit_part),
     .alloc_hif_wake_i         (alloc_hif_wake),
     .hif_mdc_frame_head_o     (hif_mdc_frame_head),
+    .hif_mdc_frame_member_o   (hif_mdc_frame_member),
     .hif_mdc_frame_wait_o     (hif_mdc_frame_wait),
     .eng_hif_fence_req_i      (eng_hif_fence_req),
     .hif_eng_fence_done_o     (hif_eng_fence_done),
@@ -402,6 +405,7 @@ module svr_imc
     .mdc_hif_nack_o           (mdc_hif_nack),
     .mdc_hif_wake_o           (mdc_hif_wake),
     .hif_mdc_frame_head_i     (hif_mdc_frame_head),
+    .hif_mdc_frame_member_i   (hif_mdc_frame_member),
     .hif_mdc_frame_wait_i     (hif_mdc_frame_wait),
     .mdc_msch_valid_o         (mdc_msch_valid),
     .mdc_msch_ready_i         (mdc_msch_ready),
@@ -430,6 +434,7 @@ module svr_imc
     .mdc_tier_promote_valid_o (mdc_tier_promote_valid),
     .mdc_tier_promote_o       (mdc_tier_promote),
     .mdc_tier_force_o         (mdc_tier_force),
+    .mdc_tier_park_o          (mdc_tier_park),
     .tier_mdc_lapfail_i       (tier_mdc_lapfail),
     .mdc_rpk_req_valid_o      (mdc_rpk_req_valid),
     .mdc_rpk_req_o            (mdc_rpk_req),
@@ -549,6 +554,7 @@ module svr_imc
     .mdc_tier_promote_valid_i (mdc_tier_promote_valid),
     .mdc_tier_promote_i       (mdc_tier_promote),
     .mdc_tier_force_i         (mdc_tier_force),
+    .mdc_tier_park_i          (mdc_tier_park),
     .tier_mdc_lapfail_o       (tier_mdc_lapfail),
     .tier_mdc_valid_o         (eng_mdc_valid[EngTier]),
     .tier_mdc_ready_i         (eng_mdc_ready[EngTier]),

@@ -72,12 +72,14 @@ module tb_mdc;
   logic                                      promote_valid;
   svr_pgref_t                                promote_pg;
   logic          [NumPart-1:0]               force_vec;
+  logic          [NumPart-1:0]               park_vec;
   logic          [NumPart-1:0]               lapfail;
   logic                                      rpk_valid;
   svr_rpkreq_t                               rpk_req;
   logic          [NumPart-1:0]               capfail;
   svr_pgref_t    [NumPart-1:0]               capfail_pg;
   logic          [NumWrTrk-1:0]              frame_head;
+  logic          [NumWrTrk-1:0]              frame_member;
   logic          [NumPart-1:0]               frame_wait;
 
   svr_mdc u_dut (
@@ -93,6 +95,7 @@ module tb_mdc;
     .mdc_hif_nack_o        (nack),
     .mdc_hif_wake_o        (wake),
     .hif_mdc_frame_head_i  (frame_head),
+    .hif_mdc_frame_member_i(frame_member),
     .hif_mdc_frame_wait_i  (frame_wait),
     .mdc_msch_valid_o      (msch_valid),
     .mdc_msch_ready_i      (msch_ready),
@@ -136,6 +139,7 @@ module tb_mdc;
     .mdc_tier_promote_valid_o(promote_valid),
     .mdc_tier_promote_o    (promote_pg),
     .mdc_tier_force_o      (force_vec),
+    .mdc_tier_park_o       (park_vec),
     .tier_mdc_lapfail_i    (lapfail),
     .mdc_rpk_req_valid_o   (rpk_valid),
     .mdc_rpk_req_o         (rpk_req),
@@ -358,6 +362,7 @@ module tb_mdc;
   svr_rpkreq_t  rpk_q[$];
   int unsigned  take_count[int];
   int unsigned  force_count[int];
+  int unsigned  park_count[int];
   int unsigned  clear_fail_count;
   int unsigned  clear_done_count;
   bit           undefined_line[logic [MemLineW-1:0]];
@@ -518,6 +523,7 @@ module tb_mdc;
                                                      take_count[int'(frame_part)] + 1 : 1;
       for (int p = 0; p < NumPart; p++) begin
         if (force_vec[p]) force_count[p] = force_count.exists(p) ? force_count[p] + 1 : 1;
+        if (park_vec[p]) park_count[p] = park_count.exists(p) ? park_count[p] + 1 : 1;
       end
       if (clear_fail) clear_fail_count++;
       if (clear_done) clear_done_count++;
@@ -798,6 +804,7 @@ module tb_mdc;
     capfail      = '0;
     capfail_pg   = '0;
     frame_head   = '0;
+    frame_member = '0;
     frame_wait   = '0;
     for (int p = 0; p < NumPart; p++) begin
       part_cfg[p] = '0;

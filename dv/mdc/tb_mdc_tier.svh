@@ -17,6 +17,7 @@
     bit                take;
     bit                append;
     bit                force_frame;
+    bit                park;
     bit                repack;
     bit                promote;
     bit                dirty;
@@ -57,6 +58,7 @@
     bit     counted;
     bit     sample;
     bit     claim;
+    bit     parked;
     line    = int'(c.lop.line);
     old_cls = int'(d.cls[line]);
     new_cls = int'(c.cmp.cls);
@@ -64,8 +66,9 @@
     sample  = pool_cfg.sample == 0;
     // an older write of the partition parked for a frame claims the offer
     claim   = frame_wait[p] && !frame_head[WrTrkW'(c.lop.trk)];
+    parked  = frame_member[WrTrkW'(c.lop.trk)];
     e       = '{place: PlaceNone, cls: '0, slot: '0, resp: RespOkay, err: ErrNone, nack: 0,
-                cause: NackMshr, d: d, take: 0, append: 0, force_frame: 0, repack: 0,
+                cause: NackMshr, d: d, take: 0, append: 0, force_frame: 0, park: 0, repack: 0,
                 promote: 0, dirty: 0};
     counted = 0;
     if (d.poison) begin
@@ -109,13 +112,14 @@
         e.cls          = ClassRaw;
         e.take         = 1;
         e.append       = 1;
-      end else if (lapfail[p]) begin
+      end else if (lapfail[p] && parked) begin
         e.resp = RespSlverr;
         e.err  = ErrSpace;
       end else begin
         e.nack        = 1;
         e.cause       = frame_valid[p] && !claim ? NackRing : NackFrame;
         e.force_frame = !frame_valid[p];
+        e.park        = !parked && e.cause == NackFrame;
       end
     end else begin
       counted = 1;
@@ -213,6 +217,7 @@
 
   task automatic t_expect_events(input t_exp_t e, input int unsigned takes0,
                                  input int unsigned apps0, input int unsigned forces0,
+                                 input int unsigned parks0,
                                  input int unsigned rpks0, input int unsigned proms0,
                                  input svr_cop_t c, input string what);
     int p;
@@ -222,6 +227,7 @@
     if (e.append && (append_q[$].part != c.lop.part || append_q[$].page != c.lop.page ||
                      append_q[$].region != c.lop.region)) fail({what, ": append page"});
     if ((force_count.exists(p) ? force_count[p] : 0) != forces0 + e.force_frame) fail({what, ": force"});
+    if ((park_count.exists(p) ? park_count[p] : 0) != parks0 + e.park) fail({what, ": parking"});
     if (rpk_q.size() != rpks0 + e.repack) fail({what, ": repack request"});
     if (e.repack && (rpk_q[$].pg.part != tm[c.lop.desc_line].part || rpk_q[$].pg.page != c.lop.page ||
                      rpk_q[$].line != c.lop.line))
@@ -245,6 +251,7 @@
     int unsigned takes0;
     int unsigned apps0;
     int unsigned forces0;
+    int unsigned parks0;
     int unsigned rpks0;
     int unsigned proms0;
     int unsigned start;
@@ -258,6 +265,7 @@
     takes0  = take_count.exists(int'(part)) ? take_count[int'(part)] : 0;
     apps0   = append_q.size();
     forces0 = force_count.exists(int'(part)) ? force_count[int'(part)] : 0;
+    parks0  = park_count.exists(int'(part)) ? park_count[int'(part)] : 0;
     rpks0   = rpk_q.size();
     proms0  = promote_q.size();
     send(c);
@@ -286,7 +294,7 @@
                                                                    what, m.slot, e.slot));
       if (e.resp == RespOkay && m.desc != e.d) fail({what, ": descriptor after the update"});
     end
-    t_expect_events(e, takes0, apps0, forces0, rpks0, proms0, c, what);
+    t_expect_events(e, takes0, apps0, forces0, parks0, rpks0, proms0, c, what);
     if (e.dirty && t_lock_eng.exists(line)) t_dirty[t_lock_eng[line]][idx] = 1'b1;
     tm[line] = e.d;
     t_mop.delete(t);
@@ -356,10 +364,14 @@
     svr_cop_t    c;
     t_exp_t      x;
     svr_mop_t    m;
+    svr_desc_t   d;
     int unsigned start;
     o = t_eop(LopCopyRd, e, line, part, idx);
     c = t_op(LopRead, line, idx, 0, part);
-    x = t_model(c, tm[line], 1, 0);
+    // a copy read is placed as a read whatever the poison bit says
+    d = tm[line];
+    d.poison = 1'b0;
+    x = t_model(c, d, 1, 0);
     eng_mop_q.delete();
     eng_drv_q[e].push_back(o);
     start = cycle;
@@ -436,6 +448,7 @@
     logic [MemLineW-1:0] pc;
     logic [MemLineW-1:0] pf;
     svr_desc_t           d;
+    svr_cop_t            c;
     int                  sum;
     t_setup();
     pz = t_line(1);
@@ -511,12 +524,16 @@
     append_ok[9]   = 1'b1;
     frame_valid[9] = 1'b0;
     lapfail[9]     = 1'b1;
-    t_host(LopWrite, pf, 0, 8, 9, "write after a failed lap");
+    c              = t_op(LopWrite, pf, 0, 8, 9);
+    t_host_op(c, "new write after a failed lap");
+    frame_member[WrTrkW'(c.lop.trk)] = 1'b1;
+    t_host_op(c, "parked write after a failed lap");
+    frame_member   = '0;
     lapfail[9]     = 1'b0;
     frame_valid[9] = 1'b1;
     t_host(LopWrite, pf, 0, 8, 9, "write once a frame is offered");
     frame_valid[9] = 1'b0;
-    if (force_count[9] != 1) fail("force not pulsed once");
+    if (force_count[9] != 2 || park_count[9] != 2) fail("force or parking not pulsed twice");
 
     // a page clear of each kind: the compressed one frees its chunks after
     // svr_alloc takes them, the uncompressed one keeps its frame
@@ -612,15 +629,18 @@
 
     // two writes park, the older one is the head
     t_host_op(t_op_trk(pages[0], 4, 40), "older write with no frame");
-    frame_wait[4]  = 1'b1;
-    frame_head[40] = 1'b1;
+    frame_wait[4]    = 1'b1;
+    frame_head[40]   = 1'b1;
+    frame_member[40] = 1'b1;
     t_host_op(t_op_trk(pages[1], 4, 41), "second write with no frame");
+    frame_member[41] = 1'b1;
 
     // with a frame offered, a new write and the second parked write are
     // refused, and another partition is not held back
     frame_valid[4] = 1'b1;
     frame_valid[7] = 1'b1;
     t_host_op(t_op_trk(pages[2], 4, 42), "new write behind parked writes");
+    frame_member[42] = 1'b1;
     t_host_op(t_op_trk(pages[1], 4, 41), "second parked write with a frame offered");
     t_host_op(t_op_trk(pages[3], 7, 43), "write of another partition");
     frame_valid[7] = 1'b0;
@@ -630,20 +650,25 @@
     // the head takes the frame, then the next head takes the next one
     t_host_op(t_op_trk(pages[0], 4, 40), "oldest parked write with a frame offered");
     if (tm[pages[0]].chunk[0] != frame_ptr[4]) fail("the oldest parked write got no frame");
-    frame_head[40] = 1'b0;
-    frame_head[41] = 1'b1;
+    frame_head[40]   = 1'b0;
+    frame_member[40] = 1'b0;
+    frame_head[41]   = 1'b1;
     t_host_op(t_op_trk(pages[1], 4, 41), "next head with a frame offered");
+    frame_member[41] = 1'b0;
 
-    // after a failed lap with no frame, the head and the writes behind it
-    // are refused alike
+    // after a failed lap with no frame, a new write parks, and the head and
+    // the writes parked behind it are refused alike
     frame_head[41] = 1'b0;
     frame_head[42] = 1'b1;
     frame_valid[4] = 1'b0;
     lapfail[4]     = 1'b1;
+    t_host_op(t_op_trk(pages[4], 4, 44), "new write after a failed lap");
+    frame_member[44] = 1'b1;
     t_host_op(t_op_trk(pages[4], 4, 44), "write behind the head after a failed lap");
     t_host_op(t_op_trk(pages[2], 4, 42), "head after a failed lap");
     lapfail[4]     = 1'b0;
     frame_head     = '0;
+    frame_member   = '0;
     frame_wait     = '0;
 
     // three first writes back to back: the frame appears in the cycle after
@@ -684,6 +709,7 @@
     if (tm[fresh[0]].chunk[0] != frame_ptr[4]) fail("the first back-to-back write got no frame");
     frame_valid[4] = 1'b0;
     frame_head     = '0;
+    frame_member   = '0;
     frame_wait     = '0;
     flush();
     foreach (tm[line]) if (mem_get(line) != tm[line]) fail($sformatf("DRAM descriptor %h", line));
@@ -981,6 +1007,7 @@
         err_log[$].region != 3 || err_log[$].addr != HostAddrW'(mem_line_addr(pa)))
       fail("host write error log");
     tm[pa].poison = 1;
+    t_copy(0, pa, 2, 7);
     eng_stage[0] = t_comp(7, 2, 64);
     t_eng(0, t_eop(LopCommit, 0, pa, 7), r);
     t_expect_status(r, EngPoison, "commit of a page poisoned during the move");

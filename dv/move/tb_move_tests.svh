@@ -552,6 +552,60 @@ task automatic t_rpk_order();
   if (rpk_issued.size() != 4) fail($sformatf("%0d repacks issued, expected 4", rpk_issued.size()));
 endtask
 
+// A request that arrives in the cycle its partition's pending page is issued
+// takes the freed slot. A request for the page being issued is dropped.
+task automatic t_rpk_issue_slot();
+  svr_mvdone_t d;
+  int          n;
+  for (int page = 1800; page < 1802; page++) cmp_page_random(page, 12, 2);
+
+  // another page in the issue cycle: the tokens return and the pending
+  // page issues at the next edge
+  bg_ok[1][12] = 1'b0;
+  rpk_request(1800);
+  tick(20);
+  @(negedge clk);
+  bg_ok[1][12]      = 1'b1;
+  rpk_req_valid     = 1'b1;
+  rpk_req.pg.part   = PartW'(12);
+  rpk_req.pg.region = RegionW'(Region);
+  rpk_req.pg.page   = PageIdxW'(1801);
+  rpk_req.line      = LineIdxW'(raw_line_of(1801));
+  @(negedge clk);
+  rpk_req_valid = 1'b0;
+  if (rpk_issued.size() != 1) fail("setup: page 1800 not issued with the request");
+  wait_rpk_done(d);
+  expect_status(d, MvCommitted);
+  n = 0;
+  while (rpk_issued.size() != 2) begin
+    tick();
+    if (++n > 2000) fail("request of the issue cycle dropped");
+  end
+  if (rpk_issued[1] != 1801) fail($sformatf("repack of %0d, expected 1801", rpk_issued[1]));
+  wait_rpk_done(d);
+  expect_status(d, MvCommitted);
+
+  // the issued page itself in the issue cycle
+  bg_ok[1][12] = 1'b0;
+  rpk_request(1800, 20);
+  tick(20);
+  @(negedge clk);
+  bg_ok[1][12]      = 1'b1;
+  rpk_req_valid     = 1'b1;
+  rpk_req.pg.part   = PartW'(12);
+  rpk_req.pg.region = RegionW'(Region);
+  rpk_req.pg.page   = PageIdxW'(1800);
+  rpk_req.line      = LineIdxW'(21);
+  @(negedge clk);
+  rpk_req_valid = 1'b0;
+  if (rpk_issued.size() != 3) fail("setup: page 1800 not issued with the request");
+  wait_rpk_done(d);
+  expect_status(d, MvCommitted);
+  if (rpk_issued_wait[2] != 64'd1 << 20) fail("line of a request for the issued page kept");
+  tick(300);
+  if (rpk_issued.size() != 3) fail("request for the issued page kept");
+endtask
+
 // Two engines, random pages, host writes and latencies
 task automatic t_random();
   int pages[$];
@@ -724,6 +778,7 @@ end
 `SVR_MOVE_TEST("move_rpk_hold",       t_rpk_hold())
 `SVR_MOVE_TEST("move_rpk_wait",       t_rpk_wait())
 `SVR_MOVE_TEST("move_rpk_order",      t_rpk_order())
+`SVR_MOVE_TEST("move_rpk_issue_slot", t_rpk_issue_slot())
 `SVR_MOVE_TEST("move_random",         t_random())
 `SVR_MOVE_TEST("move_rate",           t_rate())
 `SVR_MOVE_TEST("move_lock_refused",   t_lock_refused())

@@ -28,6 +28,7 @@ module tb_tier;
   logic                                          promote_valid;
   svr_pgref_t                                    promote;
   logic           [  NumPart-1:0]                force_pulse;
+  logic           [  NumPart-1:0]                park_pulse;
   logic           [  NumPart-1:0]                lapfail;
   logic                                          mdc_valid;
   logic                                          mdc_ready;
@@ -80,6 +81,7 @@ module tb_tier;
       .mdc_tier_promote_valid_i(promote_valid),
       .mdc_tier_promote_i      (promote),
       .mdc_tier_force_i        (force_pulse),
+      .mdc_tier_park_i         (park_pulse),
       .tier_mdc_lapfail_o      (lapfail),
       .tier_mdc_valid_o        (mdc_valid),
       .tier_mdc_ready_i        (mdc_ready),
@@ -724,7 +726,8 @@ module tb_tier;
 
   // Lap reference: lapfail of p may rise only after the forced look-ups since
   // the force cover every entry the ring held at the force, with no frame
-  // freed to p meanwhile
+  // freed to p meanwhile. A new parking moves the reference to itself, and a
+  // retry under lapfail starts none.
   bit lap_ref_active[NumPart];
   int lap_ref_need[NumPart];
   int lap_ref_base[NumPart];
@@ -746,7 +749,8 @@ module tb_tier;
         lap_ref_active[p] = 1'b0;
       end
       if (tier_freed[p]) lap_ref_active[p] = 1'b0;
-      if (force_pulse[p] && !lap_ref_active[p] && !lapfail[p]) begin
+      if ((force_pulse[p] && park_pulse[p] && !tier_freed[p]) ||
+          (force_pulse[p] && !lap_ref_active[p] && !lapfail[p])) begin
         lap_ref_active[p] = 1'b1;
         lap_ref_need[p]   = ref_live(p);
         lap_ref_base[p]   = int'(forced_ages[p]);
@@ -830,7 +834,18 @@ module tb_tier;
     promote_valid = 1'b0;
   endtask
 
+  // A write that was not parked yet parks and forces the sweep
   task automatic pulse_force(input int p);
+    forced_seen[p] = 1'b1;
+    force_pulse[p] = 1'b1;
+    park_pulse[p]  = 1'b1;
+    step();
+    force_pulse[p] = 1'b0;
+    park_pulse[p]  = 1'b0;
+  endtask
+
+  // A retry of a parked write forces the sweep again
+  task automatic pulse_retry(input int p);
     forced_seen[p] = 1'b1;
     force_pulse[p] = 1'b1;
     step();
@@ -889,6 +904,7 @@ module tb_tier;
     promote_valid = 1'b0;
     promote = '0;
     force_pulse = '0;
+    park_pulse = '0;
     bg_ok = '1;
     frame_valid_tb = '0;
     for (int p = 0; p < NumPart; p++) begin

@@ -763,7 +763,8 @@ task automatic t_random();
       int high = rnd(0, 40);
       set_marks(p, high, rnd(0, high));
     end else if (what < 37) begin
-      pulse_force(p);
+      if (rnd(0, 1) == 0) pulse_force(p);
+      else pulse_retry(p);
     end else if (what < 40) begin
       int pg = next_page++;
       add_packed(p, 1, pg);
@@ -812,6 +813,144 @@ task automatic t_random();
 endtask
 
 // ==========================================================================
+// Refusal judged by a lap that began after the force
+// ==========================================================================
+// A failed lap leaves lapfail set. The pages then become compressible and a
+// new force starts a lap that frees a frame. A write that parked with that
+// force may be refused only by a lap that began after it parked.
+task automatic t_lapfail_fresh();
+  int a0;
+  int n;
+  for (int i = 0; i < 6; i++) add_page(10, 0, 220 + i, 5, 2);
+  wait_apps();
+  step(20);
+  pulse_force(10);
+  n = 0;
+  while (!lapfail[10]) begin
+    step();
+    if (++n > 60000) fail("first lap never failed");
+  end
+  wait_quiet(20000);
+
+  // host writes made every page compressible since the failed lap
+  for (int i = 0; i < 6; i++) begin
+    longint k = key(RegionW'(0), PageIdxW'(220 + i));
+    svr_desc_t d = get_desc(k);
+    for (int l = 0; l < PageLines; l++) d.cls[l] = 4'd1;
+    desc_m[k] = d;
+  end
+  step(5000);
+
+  a0 = forced_ages[10];
+  pulse_force(10);
+  step(3);
+  n = 0;
+  while (used[10] == 6) begin
+    if (lapfail[10])
+      fail($sformatf(
+           "lapfail of an earlier lap shown %0d cycles into a new forced lap, after %0d look-ups",
+           n + 3,
+           forced_ages[10] - a0
+           ));
+    step();
+    if (++n > 60000) fail("forced lap over compressible pages freed no frame");
+  end
+  drain();
+endtask
+
+// ==========================================================================
+// One partition without tokens and the forced sweep of another
+// ==========================================================================
+// Partition 2 runs out of background tokens while its demotion waits for the
+// engine. Partition 3 is forced and must still finish its lap.
+task automatic t_dem_tokens();
+  int a0;
+  int n;
+  for (int i = 0; i < 4; i++) add_page(2, 1, 240 + i, 0, 1);
+  for (int i = 0; i < 6; i++) add_page(3, 2, 260 + i, 5, 2);
+  wait_apps();
+  step(20);
+  set_marks(2, 0, 0);
+  n = 0;
+  while (!(dut.u_sweep.state_q == SweepWait && dut.u_sweep.part_q == PartW'(2))) begin
+    step();
+    if (++n > 20000) fail("no look-up of partition 2");
+  end
+  bg_ok[2] = 1'b0;
+  n = 0;
+  while (dut.u_sweep.dem_q != DemPend) begin
+    step();
+    if (++n > 20000) fail("partition 2 found nothing to demote");
+  end
+
+  a0 = forced_ages[3];
+  pulse_force(3);
+  n = 0;
+  while (forced_ages[3] - a0 < 6 || !lapfail[3]) begin
+    step();
+    if (++n > 20000)
+      fail($sformatf(
+           "forced lap of partition 3 stalled after %0d of 6 look-ups behind partition 2",
+           forced_ages[3] - a0
+           ));
+  end
+  bg_ok[2] = 1'b1;
+  drain();
+endtask
+
+// ==========================================================================
+// Retries and new parkings during a forced lap
+// ==========================================================================
+// Retries of parked writes neither prolong a lap nor start one under
+// lapfail. A write that parks during a lap is judged by the next lap.
+task automatic t_lap_park();
+  int a0;
+  int n;
+  for (int i = 0; i < 10; i++) add_page(11, 1, 280 + i, 5, 2);
+  wait_apps();
+  step(20);
+
+  a0 = forced_ages[11];
+  pulse_force(11);
+  n = 0;
+  while (!lapfail[11]) begin
+    if (n % 50 == 25) pulse_retry(11);
+    else step();
+    if (++n > 60000) fail("lap with retries never failed");
+  end
+  if (forced_ages[11] - a0 != 10)
+    fail($sformatf("lapfail after %0d of 10 forced look-ups with retries", forced_ages[11] - a0));
+
+  a0 = forced_ages[11];
+  for (int k = 0; k < 5; k++) begin
+    pulse_retry(11);
+    step(rnd(1, 200));
+  end
+  if (!lapfail[11]) fail("a retry cleared lapfail");
+  if (forced_ages[11] != a0) fail("a retry under lapfail started a lap");
+
+  pulse_force(11);
+  n = 0;
+  while (forced_ages[11] - a0 < 3) begin
+    step();
+    if (lapfail[11]) fail("lapfail shown in a lap begun by a new parking");
+    if (++n > 60000) fail("no lap after a new parking under lapfail");
+  end
+  pulse_force(11);
+  n = 0;
+  while (!lapfail[11]) begin
+    step();
+    if (++n > 60000) fail("laps after a parking in the middle of a lap never failed");
+  end
+  if (forced_ages[11] - a0 != 20)
+    fail($sformatf(
+         "lapfail after %0d forced look-ups, a parking in the middle of a lap needs 20",
+         forced_ages[11] - a0
+         ));
+  drain();
+endtask
+
+// ==========================================================================
 // Test processes
 // ==========================================================================
 // Every test runs from a process of its own, because Verilator inlines the
@@ -846,3 +985,6 @@ end
 `SVR_TIER_TEST("tier_lap_count",       t_lap_count())
 `SVR_TIER_TEST("tier_region_hold",     t_region_hold())
 `SVR_TIER_TEST("tier_random",          t_random())
+`SVR_TIER_TEST("tier_lapfail_fresh",   t_lapfail_fresh())
+`SVR_TIER_TEST("tier_dem_tokens",      t_dem_tokens())
+`SVR_TIER_TEST("tier_lap_park",        t_lap_park())

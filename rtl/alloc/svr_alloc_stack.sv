@@ -521,6 +521,20 @@ module svr_alloc_stack
   logic [NumStk-1:0]                fill_done_s;
   logic [NumStk-1:0]                spill_ret_s;
 
+  // Lost count at a stop, prepared from registers beside the push and pop
+  // decode, which then only selects among the three sums
+  logic [NumStk-1:0][PoolCntW-1:0]  stop_lost;
+  logic [NumStk-1:0][PoolCntW-1:0]  stop_lost_up;
+  logic [NumStk-1:0][PoolCntW-1:0]  stop_lost_down;
+
+  always_comb begin
+    for (int unsigned j = 0; j < NumStk; j++) begin
+      stop_lost[j]      = lost_q[j] + depth_q[j];
+      stop_lost_up[j]   = stop_lost[j] + PoolCntW'(1);
+      stop_lost_down[j] = stop_lost[j] - PoolCntW'(1);
+    end
+  end
+
   always_comb begin
     depth_d        = depth_q;
     line_d         = line_q;
@@ -619,7 +633,13 @@ module svr_alloc_stack
       // stop: every entry still in the stack is lost
       if (stop_now[j]) begin
         stop_d[j]         = 1'b1;
-        lost_d[j]         = lost_q[j] + depth_d[j];
+        if (push_s[j] && !pop_s[j]) begin
+          lost_d[j] = stop_lost_up[j];
+        end else if (pop_s[j] && !push_s[j]) begin
+          lost_d[j] = stop_lost_down[j];
+        end else begin
+          lost_d[j] = stop_lost[j];
+        end
         depth_d[j]        = '0;
         line_d[j]         = '0;
         oncnt_d[j]        = '0;

@@ -87,6 +87,7 @@ module svr_hif
 
     // writes parked for a frame, oldest first per partition
     output logic [NumWrTrk-1:0] hif_mdc_frame_head_o,
+    output logic [NumWrTrk-1:0] hif_mdc_frame_member_o,
     output logic [ NumPart-1:0] hif_mdc_frame_wait_o,
 
     // read fences of the copy engines
@@ -542,6 +543,8 @@ module svr_hif
       wr_wake[t] = frame_member[t] ? frame_wake[t] : wake;
     end
   end
+
+  assign hif_mdc_frame_member_o = frame_member;
 
   // ==========================================================================
   // Dispatcher

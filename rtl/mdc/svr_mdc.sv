@@ -20,11 +20,12 @@ module svr_mdc
     output svr_mop_t mdc_ldec_op_o,
 
     // svr_hif
-    output logic                     mdc_hif_nack_valid_o,
-    output svr_nack_t                mdc_hif_nack_o,
-    output logic                     mdc_hif_wake_o,
-    input  logic      [NumWrTrk-1:0] hif_mdc_frame_head_i,
-    input  logic      [ NumPart-1:0] hif_mdc_frame_wait_i,
+    output logic      mdc_hif_nack_valid_o,
+    output svr_nack_t mdc_hif_nack_o,
+    output logic      mdc_hif_wake_o,
+    input  logic [NumWrTrk-1:0] hif_mdc_frame_head_i,
+    input  logic [NumWrTrk-1:0] hif_mdc_frame_member_i,
+    input  logic [ NumPart-1:0] hif_mdc_frame_wait_i,
 
     // svr_msch
     output logic       mdc_msch_valid_o,
@@ -73,17 +74,18 @@ module svr_mdc
     output svr_free_t                                  mdc_alloc_free_o,
 
     // svr_tier and svr_rpk
-    output logic                      mdc_tier_append_valid_o,
-    output svr_pgref_t                mdc_tier_append_o,
-    input  logic        [NumPart-1:0] tier_mdc_append_ok_i,
-    output logic                      mdc_tier_promote_valid_o,
-    output svr_pgref_t                mdc_tier_promote_o,
-    output logic        [NumPart-1:0] mdc_tier_force_o,
-    input  logic        [NumPart-1:0] tier_mdc_lapfail_i,
-    output logic                      mdc_rpk_req_valid_o,
-    output svr_rpkreq_t               mdc_rpk_req_o,
-    input  logic        [NumPart-1:0] rpk_mdc_capfail_i,
-    input  svr_pgref_t  [NumPart-1:0] rpk_mdc_capfail_pg_i
+    output logic                     mdc_tier_append_valid_o,
+    output svr_pgref_t               mdc_tier_append_o,
+    input  logic       [NumPart-1:0] tier_mdc_append_ok_i,
+    output logic                     mdc_tier_promote_valid_o,
+    output svr_pgref_t               mdc_tier_promote_o,
+    output logic       [NumPart-1:0] mdc_tier_force_o,
+    output logic       [NumPart-1:0] mdc_tier_park_o,
+    input  logic       [NumPart-1:0] tier_mdc_lapfail_i,
+    output logic                     mdc_rpk_req_valid_o,
+    output svr_rpkreq_t              mdc_rpk_req_o,
+    input  logic       [NumPart-1:0] rpk_mdc_capfail_i,
+    input  svr_pgref_t [NumPart-1:0] rpk_mdc_capfail_pg_i
 );
 
   // ==========================================================================
@@ -495,12 +497,14 @@ module svr_mdc
   // a frame. The NACK register covers the cycle before svr_hif enters a
   // write that was just refused.
   logic frame_claim;
+  logic frame_parked;
   logic promote_valid;
 
   assign frame_claim = !hif_mdc_frame_head_i[m_req_q.cop.lop.trk[WrTrkW-1:0]] &&
                        (hif_mdc_frame_wait_i[m_req_q.cop.lop.part] ||
                         (nack_valid_q && nack_q.cause == NackFrame &&
                          nack_q.part == m_req_q.cop.lop.part));
+  assign frame_parked = hif_mdc_frame_member_i[m_req_q.cop.lop.trk[WrTrkW-1:0]];
 
   svr_mdc_mod u_mod (
       .clk_i                   (clk_i),
@@ -533,6 +537,7 @@ module svr_mdc
       .rpk_mdc_capfail_i       (rpk_mdc_capfail_i),
       .rpk_mdc_capfail_pg_i    (rpk_mdc_capfail_pg_i),
       .frame_claim_i           (frame_claim),
+      .frame_parked_i          (frame_parked),
       .promote_i               (csr_mdc_pool_i.promote),
       .m_wr_o                  (m_wr),
       .m_new_desc_o            (m_new_desc),
@@ -552,6 +557,7 @@ module svr_mdc
       .mdc_tier_promote_valid_o(promote_valid),
       .mdc_tier_promote_o      (mdc_tier_promote_o),
       .mdc_tier_force_o        (mdc_tier_force_o),
+      .mdc_tier_park_o         (mdc_tier_park_o),
       .mdc_rpk_req_valid_o     (mdc_rpk_req_valid_o),
       .mdc_rpk_req_o           (mdc_rpk_req_o)
   );

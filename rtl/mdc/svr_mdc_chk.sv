@@ -40,6 +40,7 @@ module svr_mdc_chk
     input logic       [   NumPart-1:0]              alloc_mdc_frame_valid_i,
     input logic       [   NumPart-1:0][ChunkPtrW-1:0] alloc_mdc_frame_i,
     input logic       [  NumWrTrk-1:0]              hif_mdc_frame_head_i,
+    input logic       [  NumWrTrk-1:0]              hif_mdc_frame_member_i,
     input logic       [   NumPart-1:0]              hif_mdc_frame_wait_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only the tracker and the page are checked
     input mdc_req_t                                 m_req_q,
@@ -281,6 +282,15 @@ module svr_mdc_chk
       m_lay.chunks != '0 && m_out_mop.err == ErrSpace |->
       capfail_hit || tier_mdc_lapfail_i[m_desc.part])
   else $fatal(1, "%m: a_capfail_own_page");
+
+  // A first write is refused for space only once it is parked for a frame
+  a_space_parked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_push && !m_eng && m_req_q.cop.lop.op == LopWrite && !m_desc.tier &&
+      m_lay.chunks == '0 && m_out_mop.err == ErrSpace |->
+      hif_mdc_frame_member_i[m_req_q.cop.lop.trk[WrTrkW-1:0]] &&
+      tier_mdc_lapfail_i[m_req_q.cop.lop.part])
+  else $fatal(1, "%m: a_space_parked");
 
   // No repack is asked again for the page whose repack aborted for capacity
   a_capfail_no_repack :

@@ -46,6 +46,7 @@ module svr_mdc_mod
     input logic       [NumPart-1:0]                rpk_mdc_capfail_i,
     input svr_pgref_t [NumPart-1:0]                rpk_mdc_capfail_pg_i,
     input logic                                    frame_claim_i,
+    input logic                                    frame_parked_i,
     input logic       [   HotW-1:0]                promote_i,
 
     // descriptor update, output and NACK
@@ -71,6 +72,7 @@ module svr_mdc_mod
     output logic                      mdc_tier_promote_valid_o,
     output svr_pgref_t                mdc_tier_promote_o,
     output logic        [NumPart-1:0] mdc_tier_force_o,
+    output logic        [NumPart-1:0] mdc_tier_park_o,
     output logic                      mdc_rpk_req_valid_o,
     output svr_rpkreq_t               mdc_rpk_req_o
 );
@@ -95,6 +97,7 @@ module svr_mdc_mod
   logic                        plc_promote;
   logic                        plc_repack;
   logic                        plc_force;
+  logic                        plc_park;
   logic                        plc_force_own;
   logic                        plc_dirty;
   svr_desc_t                   m_clear_desc;
@@ -109,6 +112,7 @@ module svr_mdc_mod
   logic                        rpk_valid_q;
   svr_rpkreq_t                 rpk_q;
   logic        [  NumPart-1:0] force_q;
+  logic        [  NumPart-1:0] park_q;
   logic        [  NumPart-1:0] frame_wait_q;
   logic                        rpk_end;
   logic                        rpk_no_frame;
@@ -156,6 +160,7 @@ module svr_mdc_mod
       .lapfail_i    (tier_mdc_lapfail_i[m_req_i.cop.lop.part]),
       .capfail_i    (capfail_page[m_desc_i.part]),
       .frame_claim_i(frame_claim_i),
+      .parked_i     (frame_parked_i),
       .frame_wait_i (frame_wait_q[m_desc_i.part]),
       .own_lapfail_i(tier_mdc_lapfail_i[m_desc_i.part]),
       .promote_i    (promote_i),
@@ -169,6 +174,7 @@ module svr_mdc_mod
       .promote_o    (plc_promote),
       .repack_o     (plc_repack),
       .force_o      (plc_force),
+      .park_o       (plc_park),
       .force_own_o  (plc_force_own),
       .dirty_o      (plc_dirty)
   );
@@ -297,13 +303,18 @@ module svr_mdc_mod
       promote_valid_q <= 1'b0;
       rpk_valid_q     <= 1'b0;
       force_q         <= '0;
+      park_q          <= '0;
       frame_wait_q    <= '0;
     end else begin
       promote_valid_q <= m_valid_i && !m_eng_i && m_act_i.out && plc_promote;
       rpk_valid_q     <= m_valid_i && !m_eng_i && m_act_i.out && plc_repack;
       force_q         <= '0;
+      park_q          <= '0;
       if (m_valid_i && !m_eng_i && m_act_i.out && plc_force) begin
         force_q[m_req_i.cop.lop.part] <= 1'b1;
+      end
+      if (m_valid_i && !m_eng_i && m_act_i.out && plc_park) begin
+        park_q[m_req_i.cop.lop.part] <= 1'b1;
       end
       if (m_valid_i && !m_eng_i && m_act_i.out && plc_force_own) begin
         force_q[m_desc_i.part] <= 1'b1;
@@ -312,6 +323,7 @@ module svr_mdc_mod
         frame_wait_q[m_req_i.cop.lop.part] <= rpk_no_frame;
         if (rpk_no_frame) begin
           force_q[m_req_i.cop.lop.part] <= 1'b1;
+          park_q[m_req_i.cop.lop.part]  <= 1'b1;
         end
       end
     end
@@ -332,6 +344,7 @@ module svr_mdc_mod
   assign mdc_rpk_req_valid_o      = rpk_valid_q;
   assign mdc_rpk_req_o            = rpk_q;
   assign mdc_tier_force_o         = force_q;
+  assign mdc_tier_park_o          = park_q;
 
   assign plc_dirty_o              = plc_dirty;
   assign m_wr_o                   = m_wr;

@@ -7,20 +7,23 @@ module svr_mdc_wb_chk
   import svr_pkg::*;
   import svr_mdc_pkg::*;
 (
-    input logic                              clk_i,
-    input logic                              rst_ni,
-    input logic [MdcWbNum-1:0]               valid_q,
-    input logic [MdcWbNum-1:0]               sent_q,
-    input logic [MdcWbNum-1:0]               done_q,
-    input logic [MdcWbNum-1:0]               err_q,
-    input logic [MdcWbNum-1:0][MemLineW-1:0] line_q,
-    input logic                              alloc_i,
-    input logic                              free_any_o,
-    input logic [  MdcWbW-1:0]               free_idx_o,
-    input logic                              pick_wb,
-    input logic [  MdcWbW-1:0]               send_idx,
-    input logic                              wr_ret,
-    input logic [  MdcWbW-1:0]               wr_ret_idx
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input logic [MdcWbNum-1:0]                valid_q,
+    input logic [MdcWbNum-1:0]                sent_q,
+    input logic [MdcWbNum-1:0]                done_q,
+    input logic [MdcWbNum-1:0]                err_q,
+    input logic [MdcWbNum-1:0][ MemLineW-1:0] line_q,
+    input logic [MdcWbNum-1:0][MdcWbUseW-1:0] inst_cnt_q,
+    input logic [MdcWbNum-1:0]                take_inc,
+    input logic [MdcWbNum-1:0]                take_dec,
+    input logic                               alloc_i,
+    input logic                               free_any_o,
+    input logic [  MdcWbW-1:0]                free_idx_o,
+    input logic                               pick_wb,
+    input logic [  MdcWbW-1:0]                send_idx,
+    input logic                               wr_ret,
+    input logic [  MdcWbW-1:0]                wr_ret_idx
 );
 
   // Allocation order, kept here apart from the design's own ordering state
@@ -66,6 +69,19 @@ module svr_mdc_wb_chk
     wr_ret |-> valid_q[wr_ret_idx] && sent_q[wr_ret_idx] && !done_q[wr_ret_idx] &&
                !err_q[wr_ret_idx])
   else $fatal(1, "%m: a_response_expected");
+
+  // Install count of each entry: no wrap in either direction
+  for (genvar k = 0; k < MdcWbNum; k++) begin : g_entry
+    a_inst_cnt_max :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_inc[k] && !take_dec[k] |-> inst_cnt_q[k] != '1)
+    else $fatal(1, "%m: a_inst_cnt_max");
+
+    a_inst_cnt_zero :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_dec[k] && !take_inc[k] |-> inst_cnt_q[k] != '0)
+    else $fatal(1, "%m: a_inst_cnt_zero");
+  end
 
 endmodule
 

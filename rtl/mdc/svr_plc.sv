@@ -22,6 +22,7 @@ module svr_plc
     input logic [ChunkPtrW-1:0] frame_i,
     input logic                 append_ok_i,
     input logic                 frame_claim_i,
+    input logic                 parked_i,
     input logic                 lapfail_i,
     input logic                 capfail_i,
     input logic                 frame_wait_i,
@@ -38,6 +39,7 @@ module svr_plc
     output logic      promote_o,
     output logic      repack_o,
     output logic      force_o,
+    output logic      park_o,
     output logic      force_own_o,
     output logic      dirty_o
 );
@@ -114,6 +116,7 @@ module svr_plc
     promote_o    = 1'b0;
     repack_o     = 1'b0;
     force_o      = 1'b0;
+    park_o       = 1'b0;
     force_own_o  = 1'b0;
     dirty_o      = 1'b0;
     counted      = 1'b0;
@@ -131,7 +134,9 @@ module svr_plc
       mop_o.resp = RespSlverr;
       mop_o.err  = ErrDescFill;
       mop_o.desc = '0;
-    end else if (desc_i.poison) begin
+    end else if (desc_i.poison && is_host) begin
+      // A copy read of a poisoned page is placed as usual. Its commit fails
+      // on the poison bit, and a refused read would be logged as ErrCopy.
       mop_o.resp = RespSlverr;
       mop_o.err  = ErrPoison;
     end else if (op_i.lop.mode == ModeCip) begin
@@ -188,14 +193,16 @@ module svr_plc
         change_o             = 1'b1;
         take_o               = 1'b1;
         append_o             = 1'b1;
-      end else if (lapfail_i) begin
+      end else if (lapfail_i && parked_i) begin
         mop_o.resp = RespSlverr;
         mop_o.err  = ErrSpace;
       end else begin
-        // a write behind an older parked one parks as well
+        // A write that was not parked yet parks now, and a failed lap does
+        // not refuse it. A write behind an older parked one parks as well.
         nack_o       = 1'b1;
         nack_cause_o = frame_valid_i && !frame_claim_i ? NackRing : NackFrame;
         force_o      = !frame_valid_i;
+        park_o       = !parked_i && nack_cause_o == NackFrame;
       end
     end else begin
       // compressed with storage

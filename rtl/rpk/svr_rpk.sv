@@ -91,6 +91,8 @@ module svr_rpk
   logic        [    PartW-1:0]                grant_idx;
   logic                                       grant_valid;
   logic                                       req_take;
+  logic                                       req_freed;
+  logic                                       req_issued;
   logic                                       req_join;
   logic        [    PartW-1:0]                req_part;
   logic        [PageLines-1:0]                req_line;
@@ -104,14 +106,18 @@ module svr_rpk
 
   assign req_part = mdc_rpk_req_i.pg.part;
   assign req_line = PageLines'(1) << mdc_rpk_req_i.line;
-  assign req_take = mdc_rpk_req_valid_i && (!pend_q[req_part] || req_sooner) &&
-      !(active_q && active_pg_q == mdc_rpk_req_i.pg);
+  // The slot that is issued in this cycle is free for a request of another
+  // page. A request for the page being issued is dropped with its line.
+  assign req_freed = issue && grant_idx == req_part;
+  assign req_issued = req_freed && pend_pg_q[req_part] == mdc_rpk_req_i.pg;
+  assign req_take = mdc_rpk_req_valid_i && (!pend_q[req_part] || req_freed || req_sooner) &&
+      !(active_q && active_pg_q == mdc_rpk_req_i.pg) && !req_issued;
 
   // A request for the pending page adds its line, so that the repack makes
   // room for every write waiting on the page. Sized for the first write
   // alone, the others race for the new slots and one can lose every time.
   assign req_join = mdc_rpk_req_valid_i && pend_q[req_part] &&
-      pend_pg_q[req_part] == mdc_rpk_req_i.pg && !(issue && grant_idx == req_part);
+      pend_pg_q[req_part] == mdc_rpk_req_i.pg && !req_freed;
 
   // ==========================================================================
   // Round-robin service of partitions with background tokens
@@ -164,7 +170,7 @@ module svr_rpk
   assign last_key = last_key_q[req_part];
   assign req_after = req_key > last_key;
   assign pend_after = pend_key > last_key;
-  assign req_sooner = pend_q[req_part] && !(issue && grant_idx == req_part) &&
+  assign req_sooner = pend_q[req_part] && !req_freed &&
       ((req_after && !pend_after) || (req_after == pend_after && req_key < pend_key));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

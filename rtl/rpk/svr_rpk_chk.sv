@@ -18,6 +18,7 @@ module svr_rpk_chk
     input svr_pgref_t  [  NumPart-1:0]                pend_pg_q,
     input logic        [  NumPart-1:0][PageLines-1:0] pend_lines_q,
     input logic                                       req_take,
+    input logic                                       req_freed,
     input logic                                       req_sooner,
     input logic        [  NumPart-1:0][ PageKeyW-1:0] last_key_q,
     input svr_pgref_t                                 gnt_pg,
@@ -40,12 +41,20 @@ module svr_rpk_chk
   // ==========================================================================
   // Pending slots
   // ==========================================================================
-  // A request fills a free slot of its own partition, or displaces a page
-  // that comes later after the last issued one
+  // A request fills a free slot of its own partition, the slot issued in
+  // the same cycle, or displaces a page that comes later after the last
+  // issued one
   a_take_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_take |-> mdc_rpk_req_valid_i && (!pend_q[mdc_rpk_req_i.pg.part] || req_sooner))
+    req_take |-> mdc_rpk_req_valid_i &&
+      (!pend_q[mdc_rpk_req_i.pg.part] || req_freed || req_sooner))
   else $fatal(1, "%m: a_take_free");
+
+  // A request for the page being issued is dropped
+  a_issued_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mdc_rpk_req_valid_i && issue && gnt_pg == mdc_rpk_req_i.pg |-> !req_take && !req_join)
+  else $fatal(1, "%m: a_issued_dropped");
 
   a_sooner_other :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -63,9 +72,7 @@ module svr_rpk_chk
   else $fatal(1, "%m: a_last_key");
 
   a_take_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_take && !(issue && grant_idx == mdc_rpk_req_i.pg.part) |=>
-      pend_q[$past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_take |=> pend_q[$past(
       mdc_rpk_req_i.pg.part
   )] && pend_pg_q[$past(
       mdc_rpk_req_i.pg.part

@@ -36,6 +36,11 @@ module svr_tier_chk
     input logic                       ring_valid,
     input svr_dreq_t                  ring_req,
     input logic       [  NumPart-1:0] mdc_tier_force_i,
+    input logic       [  NumPart-1:0] mdc_tier_park_i,
+    input logic       [  NumPart-1:0] qos_tier_bg_ok_i,
+    input logic                       demote_valid,
+    input logic                       demote_ready,
+    input svr_pgref_t                 demote,
     input logic                       mdc_tier_promote_valid_i
 );
 
@@ -67,6 +72,13 @@ module svr_tier_chk
       cmd_q
   ))
   else $fatal(1, "%m: a_cmd_hold");
+
+  // A demotion is withdrawn only for a hold or for want of tokens
+  a_demote_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) demote_valid && !demote_ready |=> $stable(
+      demote
+  ) && (demote_valid || csr_tier_region_hold_i[demote.region] || !qos_tier_bg_ok_i[demote.part]))
+  else $fatal(1, "%m: a_demote_hold");
 
   // Sampled at the falling edge: flops held in reset from power-up take their
   // reset value only at the first rising edge in simulation.
@@ -168,6 +180,11 @@ module svr_tier_chk
   c_forced_look_up :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     age_valid && age_ready && age_op.force_age);
+
+  // a write parks under a refusal of its partition
+  c_park_after_lapfail :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (mdc_tier_park_i & tier_mdc_lapfail_o) != '0);
 
   c_force_and_promote :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

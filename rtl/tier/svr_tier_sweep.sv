@@ -15,6 +15,7 @@ module svr_tier_sweep
     input  logic           [  NumPart-1:0]                alloc_tier_freed_i,
     input  logic           [  NumPart-1:0]                alloc_mdc_frame_valid_i,
     input  logic           [  NumPart-1:0]                mdc_tier_force_i,
+    input  logic           [  NumPart-1:0]                mdc_tier_park_i,
     output logic           [  NumPart-1:0]                tier_mdc_lapfail_o,
     input  logic           [  NumPart-1:0]                qos_tier_bg_ok_i,
     // ring
@@ -57,6 +58,7 @@ module svr_tier_sweep
   logic [NumPart-1:0] lap_freed_q;
   logic [NumPart-1:0] lapfail_q;
   logic [NumPart-1:0] lap_skip_q;
+  logic [NumPart-1:0] lap_late_q;
   logic [NumPart-1:0][RingCntW-1:0] lap_left_q;
   logic [NumPart-1:0] lap_hold;
   logic [NumPart-1:0] lap_end;
@@ -125,6 +127,7 @@ module svr_tier_sweep
   logic dem_commit;
   logic dem_back;
   logic dem_held;
+  logic dem_broke;
   logic dem_skip;
   logic pass;
   svr_pgref_t ent_pg;
@@ -246,9 +249,13 @@ module svr_tier_sweep
   assign dem_commit = done_valid_i && done_i.kind == MoveDemote && done_i.status == MvCommitted;
   assign dem_back = done_valid_i && done_i.kind == MoveDemote && done_i.status != MvCommitted;
 
-  // A demotion of a held region is not offered and goes back to the ring
+  // A demotion of a held region, or of a partition out of background
+  // tokens, is not offered and goes back to the ring. Waiting for the
+  // tokens would stall the sweep of every other partition.
   assign dem_held = region_hold_i[dem_pg_q.region];
-  assign dem_skip = (dem_q == DemPend && dem_held) || (dem_q == DemMove && dem_cancel_i);
+  assign dem_broke = !qos_tier_bg_ok_i[dem_pg_q.part];
+  assign dem_skip  = (dem_q == DemPend && (dem_held || dem_broke)) ||
+                     (dem_q == DemMove && dem_cancel_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -265,7 +272,7 @@ module svr_tier_sweep
           end
         end
         DemPend: begin
-          if (dem_held) begin
+          if (dem_held || dem_broke) begin
             dem_q <= DemBack;
           end else if (demote_ready_i) begin
             dem_q <= DemMove;
@@ -288,7 +295,7 @@ module svr_tier_sweep
     end
   end
 
-  assign demote_valid_o = dem_q == DemPend && !dem_held;
+  assign demote_valid_o = dem_q == DemPend && !dem_held && !dem_broke;
   assign demote_o       = dem_pg_q;
   assign demote_line_o  = dem_line_q;
 
@@ -303,8 +310,12 @@ module svr_tier_sweep
     logic keep_here;
     logic dem_here;
     logic freed_now;
+    logic freed;
     logic skip_now;
+    logic unproven;
     logic retry;
+    logic fail;
+    logic raise;
     logic start;
 
     assign look_here = state_q != SweepIdle && part_q == PartW'(p);
@@ -321,12 +332,21 @@ module svr_tier_sweep
     assign start = force_q[p] && !lap_active_q[p];
 
     // A lap that passed over entries of a held region, or gave up a demotion
-    // for a hold, proves no shortage, so it ends with no lapfail and another
-    // lap begins. The hold lasts only until the region commit.
+    // for a hold or for tokens, proves no shortage. So does a lap during which
+    // a write parked, because the write may be refused only by a lap that
+    // began after it. Such a lap ends with no lapfail and another begins.
     assign skip_now = (pass && part_q == PartW'(p)) || (dem_skip && dem_pg_q.part == PartW'(p));
-    assign retry = lap_skip_q[p] && !lap_freed_q[p] && !freed_now;
+    assign freed = lap_freed_q[p] || freed_now;
+    assign unproven = lap_skip_q[p] || lap_late_q[p] || mdc_tier_park_i[p];
+    assign retry = unproven && !freed;
     assign lap_end[p] = lap_active_q[p] && !outstanding[p] &&
                         (lap_left_q[p] == '0 || ring_count_i[p] == '0);
+    assign fail = lap_end[p] && !freed && !unproven;
+
+    // Under lapfail only a new parking forces the sweep again. A retry of a
+    // write that was refused while the refusal was on its way would start a
+    // lap that clears lapfail before the parked writes see it.
+    assign raise = mdc_tier_force_i[p] && (mdc_tier_park_i[p] || !(lapfail_q[p] || fail));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -336,6 +356,7 @@ module svr_tier_sweep
         lap_freed_q[p]  <= 1'b0;
         lap_left_q[p]   <= '0;
         lap_skip_q[p]   <= 1'b0;
+        lap_late_q[p]   <= 1'b0;
         lapfail_q[p]    <= 1'b0;
       end else begin
         if (alloc_used_frames_i[p] > FrameCntW'(csr_part_i[p].frame_high)) begin
@@ -350,14 +371,15 @@ module svr_tier_sweep
           force_q[p]      <= 1'b0;
           lap_active_q[p] <= 1'b0;
         end else if (lap_end[p]) begin
-          force_q[p]      <= mdc_tier_force_i[p] || retry;
+          force_q[p]      <= raise || retry;
           lap_active_q[p] <= 1'b0;
         end else if (start) begin
           lap_active_q[p] <= 1'b1;
           lap_freed_q[p]  <= 1'b0;
           lap_skip_q[p]   <= 1'b0;
+          lap_late_q[p]   <= 1'b0;
           lap_left_q[p]   <= ring_count_i[p] + RingCntW'(held[p]);
-        end else if (mdc_tier_force_i[p]) begin
+        end else if (raise) begin
           force_q[p] <= 1'b1;
         end
 
@@ -368,14 +390,17 @@ module svr_tier_sweep
           if (skip_now) begin
             lap_skip_q[p] <= 1'b1;
           end
+          if (mdc_tier_park_i[p]) begin
+            lap_late_q[p] <= 1'b1;
+          end
           if (pop_fire && pop_part == PartW'(p) && lap_left_q[p] != '0) begin
             lap_left_q[p] <= lap_left_q[p] - 1'b1;
           end
         end
 
-        if (alloc_tier_freed_i[p] || alloc_mdc_frame_valid_i[p]) begin
+        if (alloc_tier_freed_i[p] || alloc_mdc_frame_valid_i[p] || start) begin
           lapfail_q[p] <= 1'b0;
-        end else if (lap_end[p] && !lap_freed_q[p] && !freed_now && !lap_skip_q[p]) begin
+        end else if (fail) begin
           lapfail_q[p] <= 1'b1;
         end
       end
