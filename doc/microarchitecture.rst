@@ -85,14 +85,14 @@ write-back buffer entry.
 
 The read queue holds 128 entries and the write queue 64. Host-path reads may
 hold at most 104 read entries, the ``ldec`` lane's range, and host writes at
-most 48 write entries (``WrqHostMax``), so the other clients always find
+most 44 write entries (``WrqHostMax``), so the other clients always find
 their own entries. ``svr_hif`` dispatches a host write only with the write
 credits it can need: one for a write to a bypass or compress-in-place
 region, and two for a write to a tiered region, because a compressed-tier
 line that crosses a beat boundary is written as two beats and takes two
 scheduler entries. The credits are taken at the check stage of the
 dispatcher if the partition's held credits stay within its ``wq_max`` and
-the host total within 48. A partition whose ``wq_max`` is 1 may send a
+the host total within 44. A partition whose ``wq_max`` is 1 may send a
 tiered write alone, holding two entries, so that such a write never waits
 forever.
 
@@ -162,12 +162,12 @@ ranges.
 =========  ==============  ===============  ==============================================
 Client     Read entries    Write entries    Notes
 =========  ==============  ===============  ==============================================
-``ldec``   0 to 103        0 to 47          host path and copy reads; host writes hold
+``ldec``   0 to 103        0 to 43          host path and copy reads; host writes hold
                                             credits and merge
-``mdc``    104 to 119      48 to 55         descriptor fills and write-backs
-``alloc``  120 to 123      56 to 57         free-list stack fills and spills
-``tier``   124 to 127      58 to 60         sweep ring and copy destination writes
-``rpk``    none            61 to 63         copy destination writes only
+``mdc``    104 to 119      44 to 51         descriptor fills and write-backs
+``alloc``  120 to 123      52 to 53         free-list stack fills and spills
+``tier``   124 to 127      54 to 58         sweep ring and copy destination writes
+``rpk``    none            59 to 63         copy destination writes only
 =========  ==============  ===============  ==============================================
 
 A lane's ready is low only for a request that finds every entry of its

@@ -52,8 +52,9 @@ Module             Job
                    staged descriptor, error report
 ``svr_copy_size``  sizing classes, packed size, chunk count and usable slots,
                    four pipeline stages
-``svr_copy_rd``    copy-read issue, eight-entry line buffer that restores
-                   issue order
+``svr_copy_path``  datapath between the control and the scheduler lane
+``svr_copy_rd``    copy-read issue, 32-entry line buffer that restores issue
+                   order, line data in a RAM
 ``svr_lcmp``       three-stage compressor, shared design with the host path
 ``svr_copy_pack``  layout class and offset of each line, slot choice, stored
                    form (``svr_ldec_form``), whole-beat assembly
@@ -62,8 +63,9 @@ Module             Job
 =================  ==========================================================
 
 The datapath is a stream. Copy reads are issued one per cycle while a
-line-buffer entry is free. Lines leave the buffer in issue order into the
-compressor, so reads, compression and destination writes overlap.
+line-buffer entry is free and ``svr_mdc`` takes them. Lines leave the
+buffer in issue order into the compressor, one per cycle, so reads,
+compression and destination writes overlap.
 
 1.3 Ports
 ---------
@@ -153,11 +155,19 @@ under the frame-shortage rule.
 1.5 Copy and Packing
 --------------------
 
-Copy reads use slots 0 to 7 in turn, and the slot of a read is the entry of
-the line buffer that receives its data. Data may return in any slot order,
-and the head entry leaves only when it is full, so lines reach the
-compressor in issue order. The first pass reads lines 0 to 63 in order. A
-recopy reads the dirty lines in increasing order.
+Copy reads use slots 0 to 31 (``CopySlots``) in turn, and the slot of a
+read is the entry of the line buffer that receives its data. Data may
+return in any slot order, and the head entry leaves only when it is full,
+so lines reach the compressor in issue order. The first pass reads lines 0
+to 63 in order. A recopy reads the dirty lines in increasing order.
+
+The line data is held in a 32 x 512 RAM (``svr_ram_1r1w``), written by
+the return and read at the head. A full head entry is read into an output
+register and freed in the same cycle, so the buffer delivers one line per
+cycle with one cycle of latency. A slot can be written again only after a
+new issue, so a read never meets a write to its own slot. In ``svr_ldec``
+the copy reads of both engines take assembly entries 192 to 255, indexed
+by engine and slot.
 
 The packer looks up the layout class L of each line and its word offset.
 On the first pass the offset is a running sum, and it is also written into a
@@ -191,8 +201,10 @@ at chunk b / 8, beat b mod 8 of that chunk.
 
 Beats wait in a four-entry queue, and the packer advances only when the
 queue can take two beats. The lane holds at most WrqTierNum (engine 0) or
-WrqRpkNum (engine 1) unanswered writes, which are the write entries
-``svr_msch`` keeps for the lane. A request carries tag index
+WrqRpkNum (engine 1) unanswered writes, five each, which are the write
+entries ``svr_msch`` keeps for the lane. A scheduler entry is held until
+its write is answered, so at a write latency of W cycles a lane of N
+entries writes at most N / W beats a cycle. A request carries tag index
 {epoch, beat}, where the epoch bit toggles with every command. Answers of
 an earlier aborted move are counted for the lane limit but cannot fail the
 current move.
@@ -244,18 +256,60 @@ reserved bit clear.
 1.9 Throughput
 --------------
 
-The following table gives the cycles of two moves in the unit testbench,
-with every ready high.
+A move is bound by whichever of its two loops is slower. Copy reads run
+at up to ``CopySlots`` lines per read round trip, and destination writes at
+up to WrqTierNum or WrqRpkNum beats per write round trip. Locking, sizing,
+allocation, commit, fence and free take about 30 cycles of a move in the
+unit testbench. At the 80-cycle latency of the top-level testbench, one
+line per cycle would need about 90 copy reads and 90 write entries in
+flight per engine.
 
-==========================================  =======================  ======
-Move                                        Downstream latency       Cycles
-==========================================  =======================  ======
-demotion, 64 lines of class 2 (2 chunks)    copy read 20, write 2    242
-promotion, 64 lines of class 5 (64 beats)   copy read 4, write 8     255
-==========================================  =======================  ======
+The following table gives the cycles of single moves in the unit
+testbench, with every ready high and the shipped sizes (32 copy reads, five
+write entries per lane).
 
-A demotion is bound by eight copy reads in flight. A promotion writes one
-beat per line and is bound by three writes in flight on the lane.
+=========================================  ===================  ======  ==========================
+Move                                       Latency, read/write  Cycles  Target
+=========================================  ===================  ======  ==========================
+demotion, 64 lines of class 2              20 / 2               132     ``make test-move_rate``
+promotion, 64 lines of class 5             4 / 8                174     ``make test-move_rate``
+repack, 64 lines of class 1                80 / 80              322     ``make test-move_rpk_rate``
+repack, 64 lines of class 2                80 / 80              460     ``make test-move_rpk_rate``
+repack, 64 lines of class 3                80 / 80              543     ``make test-move_rpk_rate``
+repack, 64 lines of class 5                80 / 80              866     ``make test-move_rpk_rate``
+demotion, 64 lines of class 1              80 / 80              321     ``make test-move_tier_rate``
+demotion, 64 lines of class 2              80 / 80              455     ``make test-move_tier_rate``
+demotion, 64 lines of class 5              80 / 80              787     ``make test-move_tier_rate``
+promotion, 64 lines of class 1             80 / 80              1,185   ``make test-move_tier_rate``
+=========================================  ===================  ======  ==========================
+
+A repack of class 1 moves 9 beats and is bound by its two rounds of copy
+reads. The repack of a class-5 page writes 41 beats and every promotion
+writes 64, so these are bound by the write lane. Each repack also counts
+its waiting line raw.
+
+In the top-level testbench the engines report their mean cycles per
+command at the end of every test. In ``make test-tb_gap_tier_mix`` the
+repack engine spends about 545 cycles a command, 499 of them in its copy
+and 16 waiting for the fence, and the tier engine about 460, 414 of them
+in its copy.
+
+The following table gives the same moves at 80-cycle latency for other
+lane sizes, measured by editing WrqTierNum and WrqRpkNum in ``svr_pkg`` and
+running ``make test-move_rpk_rate`` and ``make test-move_tier_rate``. The
+cycle bounds of these tests hold for lanes of five entries or more.
+
+=================================  =====  =====  =====  =====
+Move                               3      5      8      16
+=================================  =====  =====  =====  =====
+repack, class 1                    387    322    322    322
+repack, class 2                    619    460    375    323
+repack, class 3                    862    543    454    325
+repack, class 5                    1,275  866    617    386
+demotion, class 2                  617    455    317    316
+demotion, class 5                  1,275  787    549    382
+promotion, class 1                 1,921  1,185  778    459
+=================================  =====  =====  =====  =====
 
 2 Repack Unit
 =============
@@ -399,7 +453,12 @@ Test                     Checks
 ``move_rpk_issue_slot``  request in the issue cycle takes the freed slot, one
                          for the issued page dropped with its line
 ``move_random``          both engines, random pages, writes and latencies
-``move_rate``            cycle bounds of 1.9, three writes in flight
+``move_rate``            cycle bounds of 1.9 at short latencies, the write
+                         lane filled
+``move_rpk_rate``        repack cycle bounds of 1.9 at 80-cycle latency,
+                         every copy slot and the repack lane filled
+``move_tier_rate``       demotion and promotion cycle bounds of 1.9 at
+                         80-cycle latency, every copy slot and the lane filled
 ``move_lock_refused``    lock refused, poison during a move, commit retried
                          after EngBusy
 =======================  =======================================================
@@ -411,6 +470,11 @@ Test                     Checks
   ``svr_mdc`` returns the descriptor (old or new) in the commit response.
 * The engine cannot poison a page after a copy-read error. The page stays
   as ``svr_mdc`` has it.
+* Copy reads of both engines use the read entries of the host lane in
+  ``svr_msch``, up to 64 of its 104. Once started, a move is not paced by
+  its owner's background bucket, so a move of a partition without a
+  background bucket runs at the full engine rate and takes bandwidth from
+  the other partitions (``make test-tb_qos_isolation``).
 * A command waits in the engine while the owner has no background tokens.
   ``svr_rpk`` only issues commands for partitions that have tokens, and an
   owner that issues a command without tokens holds its engine until they

@@ -75,6 +75,8 @@
 //   svr_sb_outstanding   bursts without their last R beat or B
 //   svr_sb_overdue       reports bursts of up to 16 beats open longer than
 //                        bound cycles, returns their count
+//   svr_sb_wr_longest    longest AW-to-B wait of the completed writes
+//   svr_sb_wr_over       completed writes that waited longer than bound
 //   svr_sb_final         reports bursts still open and injected read errors
 //                        never reported; returns the total mismatch count
 //   svr_sb_count         activity counter, which = 0 R beats checked,
@@ -307,6 +309,8 @@ import "DPI-C" function int svr_sb_overdue(
   input longint cycle,
   input longint bound
 );
+import "DPI-C" function longint svr_sb_wr_longest();
+import "DPI-C" function int svr_sb_wr_over(input longint bound);
 import "DPI-C" function int svr_sb_final();
 import "DPI-C" function longint svr_sb_count(input int which);
 

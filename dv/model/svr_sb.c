@@ -204,6 +204,11 @@ static char         msg_out[SB_MSG_LEN];
  * folds, collapsed value sets, walk lines checked, walk pages skipped */
 static uint64_t     stats[8];
 
+/* Cycles from AW to B of every completed write */
+static uint64_t    *wr_waits;
+static int          wr_wait_count;
+static int          wr_wait_cap;
+
 /* ============================================================================
  * Mismatch reports
  * ============================================================================
@@ -296,6 +301,9 @@ void svr_sb_init(void) {
   msg_head = msg_count = 0;
   error_total = error_new = 0;
   memset(stats, 0, sizeof(stats));
+  free(wr_waits);
+  wr_waits = NULL;
+  wr_wait_count = wr_wait_cap = 0;
 }
 
 int svr_sb_set_option(int option, int64_t value) {
@@ -1116,6 +1124,10 @@ int svr_sb_on_b(uint64_t cycle, int id, int resp) {
   fifo_pop(&wr_fifo[id]);
   wr_open--;
   stats[2]++;
+  if (wr_wait_count == wr_wait_cap) {
+    wr_waits = (uint64_t *)sb_grow(wr_waits, &wr_wait_cap, sizeof(uint64_t));
+  }
+  wr_waits[wr_wait_count++] = cycle - b->cycle;
 
   if (b->beats <= b->len) {
     sb_report("cycle %llu: B id %d for burst at 0x%llx after %d of %d W beats",
@@ -1493,6 +1505,16 @@ int svr_sb_check_overdue(uint64_t cycle, uint64_t bound) {
     }
   }
   return count;
+}
+
+uint64_t svr_sb_write_waits(uint64_t bound, uint64_t *over) {
+  uint64_t longest = 0;
+  *over = 0;
+  for (int i = 0; i < wr_wait_count; i++) {
+    if (wr_waits[i] > longest) longest = wr_waits[i];
+    if (wr_waits[i] > bound) (*over)++;
+  }
+  return longest;
 }
 
 int svr_sb_final_check(void) {

@@ -66,6 +66,8 @@ int svr_sb_error_count(void);
 const char *svr_sb_next_message(void);
 int svr_sb_pending(void);
 int svr_sb_check_overdue(uint64_t cycle, uint64_t bound);
+/* Longest AW-to-B wait of the completed writes, and how many exceeded bound */
+uint64_t svr_sb_write_waits(uint64_t bound, uint64_t *over);
 int svr_sb_final_check(void);
 /* R beats checked, writes applied, B checked, injects, forced folds,
  * collapsed value sets, walk lines checked, walk pages skipped */

@@ -119,6 +119,17 @@ int svr_sb_overdue(long long cycle, long long bound) {
   return svr_sb_check_overdue((uint64_t)cycle, (uint64_t)bound);
 }
 
+long long svr_sb_wr_longest(void) {
+  uint64_t over;
+  return (long long)svr_sb_write_waits(0, &over);
+}
+
+int svr_sb_wr_over(long long bound) {
+  uint64_t over;
+  svr_sb_write_waits((uint64_t)bound, &over);
+  return (int)over;
+}
+
 int svr_sb_final(void) { return svr_sb_final_check(); }
 
 long long svr_sb_count(int which) {

@@ -277,6 +277,7 @@ module tb_move;
   bit [CopySlots-1:0] slot_busy [NumEng];
   int        rd_out   [NumEng];
   int        rd_count [NumEng];
+  int        rd_max_seen [NumEng];
 
   // Responses and markers
   typedef struct {
@@ -615,6 +616,7 @@ module tb_move;
         slot_busy[e][op.slot] = 1'b1;
         rd_out[e]++;
         rd_count[e]++;
+        if (rd_out[e] > rd_max_seen[e]) rd_max_seen[e] = rd_out[e];
         lk_dirty[e][op.line] = 1'b0;
         snap[e][op.line]     = val_mem[vkey(page, op.line)];
         snap_ok[e][op.line]  = 1'b1;
@@ -1197,6 +1199,96 @@ module tb_move;
       if (c.wait_lines == '0) fail("repack command without a waiting line");
       rpk_issued.push_back(int'(c.pg.page));
       rpk_issued_wait.push_back(c.wait_lines);
+    end
+  end
+
+  // ==========================================================================
+  // Phase cycles of a move, printed by the rate tests
+  // ==========================================================================
+  typedef enum int {
+    PhCmd,
+    PhLocked,
+    PhSized,
+    PhHeld,
+    PhRdFirst,
+    PhRdSlots,
+    PhRdLast,
+    PhDataLast,
+    PhWrFirst,
+    PhWrLast,
+    PhAnsLast,
+    PhCopied,
+    PhCommitted,
+    PhFenced,
+    PhDone,
+    PhCount
+  } phase_e;
+
+  bit     phase_print;
+  longint phase_at[NumEng][PhCount];
+  int     phase_reads[NumEng];
+
+  function automatic svr_copy_pkg::svr_copy_st_e engine_state(int e);
+    return (e == 0) ? u_copy.state_q : u_rpk.u_copy.state_q;
+  endfunction
+
+  function automatic void phase_report(int e);
+    longint t[PhCount];
+    t = phase_at[e];
+    $display("engine %0d phases: lock %0d, size %0d, allocation %0d, copy %0d, commit %0d, fence %0d, free %0d, total %0d",
+             e, t[PhLocked] - t[PhCmd], t[PhSized] - t[PhLocked], t[PhHeld] - t[PhSized],
+             t[PhCopied] - t[PhHeld], t[PhCommitted] - t[PhCopied], t[PhFenced] - t[PhCommitted],
+             t[PhDone] - t[PhFenced], t[PhDone] - t[PhCmd]);
+    $display("engine %0d copy: reads %0d to %0d, last line %0d, writes %0d to %0d, last answer %0d",
+             e, t[PhRdFirst] - t[PhHeld], t[PhRdLast] - t[PhHeld], t[PhDataLast] - t[PhHeld],
+             t[PhWrFirst] - t[PhHeld], t[PhWrLast] - t[PhHeld], t[PhAnsLast] - t[PhHeld]);
+  endfunction
+
+  svr_copy_pkg::svr_copy_st_e phase_prev[NumEng];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int e = 0; e < NumEng; e++) begin
+        svr_copy_pkg::svr_copy_st_e st;
+        st = engine_state(e);
+        if (st != phase_prev[e]) begin
+          unique case (st)
+            svr_copy_pkg::CpQos: begin
+              foreach (phase_at[e][k]) phase_at[e][k] = cycle;
+              phase_reads[e] = 0;
+            end
+            svr_copy_pkg::CpSize: phase_at[e][PhLocked] = cycle;
+            svr_copy_pkg::CpAlloc: begin
+              if (phase_prev[e] == svr_copy_pkg::CpLockWait) phase_at[e][PhLocked] = cycle;
+              phase_at[e][PhSized] = cycle;
+            end
+            svr_copy_pkg::CpCopy: begin
+              if (phase_prev[e] == svr_copy_pkg::CpAlloc) phase_at[e][PhHeld] = cycle;
+            end
+            svr_copy_pkg::CpCommit: phase_at[e][PhCopied] = cycle;
+            svr_copy_pkg::CpFence: phase_at[e][PhCommitted] = cycle;
+            svr_copy_pkg::CpFreeOld: phase_at[e][PhFenced] = cycle;
+            svr_copy_pkg::CpDone: begin
+              phase_at[e][PhDone] = cycle;
+              if (phase_print) phase_report(e);
+            end
+            default: ;
+          endcase
+        end
+        phase_prev[e] = st;
+        if (e_mdc_valid[e] && e_mdc_ready[e] && e_mdc_op[e].op == LopCopyRd) begin
+          if (phase_at[e][PhRdFirst] <= phase_at[e][PhHeld]) phase_at[e][PhRdFirst] = cycle;
+          phase_at[e][PhRdLast] = cycle;
+          phase_reads[e]++;
+          if (phase_reads[e] == int'(CopySlots)) phase_at[e][PhRdSlots] = cycle;
+        end
+        if (e_w_valid[e] && e_w_ready[e]) begin
+          if (phase_at[e][PhWrFirst] <= phase_at[e][PhHeld]) phase_at[e][PhWrFirst] = cycle;
+          phase_at[e][PhWrLast] = cycle;
+        end
+      end
+      if (crd_valid) phase_at[crd.eng][PhDataLast] = cycle;
+      if (b_valid) phase_at[(b.tag.src == SrcTier) ? 0 : 1][PhAnsLast] = cycle;
     end
   end
 

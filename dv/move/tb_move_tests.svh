@@ -659,7 +659,7 @@ task automatic t_random();
   if (done0 < 10 || done1 < 3) fail($sformatf("too few commits: %0d and %0d", done0, done1));
 endtask
 
-// Throughput: copy reads eight in flight, destination writes three in flight
+// Throughput at short latencies: copy reads and a full write lane
 task automatic t_rate();
   svr_mvdone_t d;
   int classes[64];
@@ -682,9 +682,9 @@ task automatic t_rate();
   run_move(MoveDemote, 1600, 1'b0, d);
   expect_status(d, MvCommitted);
   $display("demotion: %0d cycles", cycle - start);
-  if (cycle - start > 260) fail($sformatf("demotion took %0d cycles", cycle - start));
+  if (cycle - start > 150) fail($sformatf("demotion took %0d cycles", cycle - start));
 
-  // One beat a line: the lane holds three writes of 8 cycles each
+  // One beat a line, answered after 8 cycles
   rd_lat_min = 4;
   rd_lat_max = 4;
   b_lat_min  = 8;
@@ -695,8 +695,91 @@ task automatic t_rate();
   run_move(MovePromote, 1601, 1'b0, d);
   expect_status(d, MvCommitted);
   $display("promotion: %0d cycles", cycle - start);
-  if (w_max_seen[0] != 3) fail("destination writes never reached three in flight");
+  // Eight-cycle answers keep at most about eight writes in flight
+  if (w_max_seen[0] < ((WrqTierNum < 8) ? int'(WrqTierNum) : 8)) begin
+    fail($sformatf("destination writes reached only %0d in flight", w_max_seen[0]));
+  end
   if (cycle - start > 280) fail($sformatf("promotion took %0d cycles", cycle - start));
+endtask
+
+// Repacks at the downstream latency of the top-level testbench
+task automatic t_rpk_rate();
+  localparam int RpkClasses[4] = '{1, 2, 3, 5};
+  localparam int RpkBounds[4] = '{340, 485, 570, 910};
+  svr_mvdone_t d;
+  int nat[64];
+  int slot_lines[$];
+  longint start;
+  p_mdc_ready   = 100;
+  p_w_ready     = 100;
+  p_alloc_ready = 100;
+  p_free_ready  = 100;
+  rd_lat_min    = 80;
+  rd_lat_max    = 80;
+  b_lat_min     = 80;
+  b_lat_max     = 80;
+  fence_lat_min = 1;
+  fence_lat_max = 1;
+  mark_lat_min  = 1;
+  mark_lat_max  = 1;
+  phase_print   = 1'b1;
+  foreach (RpkClasses[n]) begin
+    foreach (nat[i]) nat[i] = RpkClasses[n];
+    make_cmp_page(1900 + n, 1, nat, nat, slot_lines, 3);
+    start = cycle;
+    rpk_request(1900 + n);
+    wait_rpk_done(d);
+    expect_status(d, MvCommitted);
+    $display("repack, 64 lines of class %0d: %0d cycles", RpkClasses[n], cycle - start);
+    if (cycle - start > RpkBounds[n]) fail($sformatf("repack took %0d cycles", cycle - start));
+    if (phase_at[1][PhRdSlots] - phase_at[1][PhRdFirst] != longint'(CopySlots - 1)) begin
+      fail("the first copy reads were not issued one per cycle");
+    end
+  end
+  if (w_max_seen[1] != int'(WrqRpkNum)) fail("repack writes never filled the lane");
+  if (rd_max_seen[1] != int'(CopySlots)) fail("repack copy reads never filled the slots");
+endtask
+
+// Demotions and promotions at the downstream latency of the top-level testbench
+task automatic t_tier_rate();
+  localparam int TierClasses[3] = '{1, 2, 5};
+  localparam int DemoteBounds[3] = '{340, 480, 830};
+  localparam int PromoteBounds[3] = '{1250, 1250, 1250};
+  svr_mvdone_t d;
+  int classes[64];
+  longint start;
+  p_mdc_ready   = 100;
+  p_w_ready     = 100;
+  p_alloc_ready = 100;
+  p_free_ready  = 100;
+  rd_lat_min    = 80;
+  rd_lat_max    = 80;
+  b_lat_min     = 80;
+  b_lat_max     = 80;
+  fence_lat_min = 1;
+  fence_lat_max = 1;
+  mark_lat_min  = 1;
+  mark_lat_max  = 1;
+  phase_print   = 1'b1;
+  foreach (TierClasses[n]) begin
+    foreach (classes[i]) classes[i] = TierClasses[n];
+    make_raw_page(1950 + n, 1, classes, 0);
+    start = cycle;
+    run_move(MoveDemote, 1950 + n, 1'b0, d);
+    expect_status(d, MvCommitted);
+    $display("demotion, 64 lines of class %0d: %0d cycles", TierClasses[n], cycle - start);
+    if (cycle - start > DemoteBounds[n]) fail($sformatf("demotion took %0d cycles", cycle - start));
+    if (phase_at[0][PhRdSlots] - phase_at[0][PhRdFirst] != longint'(CopySlots - 1)) begin
+      fail("the first copy reads were not issued one per cycle");
+    end
+    start = cycle;
+    run_move(MovePromote, 1950 + n, 1'b0, d);
+    expect_status(d, MvCommitted);
+    $display("promotion, 64 lines of class %0d: %0d cycles", TierClasses[n], cycle - start);
+    if (cycle - start > PromoteBounds[n]) fail($sformatf("promotion took %0d cycles", cycle - start));
+  end
+  if (w_max_seen[0] != int'(WrqTierNum)) fail("move writes never filled the lane");
+  if (rd_max_seen[0] != int'(CopySlots)) fail("move copy reads never filled the slots");
 endtask
 
 // Lock refused, poison, and a commit refused by a full ring
@@ -781,4 +864,6 @@ end
 `SVR_MOVE_TEST("move_rpk_issue_slot", t_rpk_issue_slot())
 `SVR_MOVE_TEST("move_random",         t_random())
 `SVR_MOVE_TEST("move_rate",           t_rate())
+`SVR_MOVE_TEST("move_rpk_rate",       t_rpk_rate())
+`SVR_MOVE_TEST("move_tier_rate",      t_tier_rate())
 `SVR_MOVE_TEST("move_lock_refused",   t_lock_refused())

@@ -87,11 +87,11 @@ package svr_pkg;
   localparam int unsigned RdqAllocNum = 4;
   localparam int unsigned RdqTierNum  = 4;
   localparam int unsigned RdqRpkNum   = 0;
-  localparam int unsigned WrqHostMax  = 48;                     // host write credits
+  localparam int unsigned WrqHostMax  = 44;                     // host write credits
   localparam int unsigned WrqMdcNum   = 8;
   localparam int unsigned WrqAllocNum = 2;
-  localparam int unsigned WrqTierNum  = 3;
-  localparam int unsigned WrqRpkNum   = 3;
+  localparam int unsigned WrqTierNum  = 5;
+  localparam int unsigned WrqRpkNum   = 5;
 
   // ==========================================================================
   // Compression
@@ -109,8 +109,8 @@ package svr_pkg;
   localparam int unsigned EngW          = 1;
   localparam int unsigned EngTier       = 0;
   localparam int unsigned EngRpk        = 1;
-  localparam int unsigned CopySlots     = 8;                    // copy reads in flight per engine
-  localparam int unsigned CopySlotW     = 3;
+  localparam int unsigned CopySlots     = 32;                   // copy reads in flight per engine
+  localparam int unsigned CopySlotW     = 5;
   localparam int unsigned CopyIdxW      = EngW + CopySlotW;
 
   // Free lists: one per partition and one shared, in each pool

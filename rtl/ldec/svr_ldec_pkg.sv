@@ -10,17 +10,19 @@ package svr_ldec_pkg;
   // Assembly and read-info space
   // ==========================================================================
   // Host reads use entries 0..127 by read tracker, merges 128..191 by write
-  // tracker and copy reads 192..207 by engine and copy slot. Entries 208..255
-  // are unused.
+  // tracker and copy reads 192..255 by engine and copy slot
   localparam int unsigned AsmWords = 256;
   localparam int unsigned AsmIdxW = 8;
-  localparam int unsigned AsmCopyPadW = AsmIdxW - 2 - CopyIdxW;
+  localparam int unsigned AsmCopyW = AsmIdxW - 2;
 
   function automatic logic [AsmIdxW-1:0] asm_index(input svr_tag_t tag);
+    logic [AsmCopyW-1:0] copy_idx;
+    copy_idx = '0;
+    copy_idx[CopyIdxW-1:0] = tag.idx[CopyIdxW-1:0];
     if (tag.src == SrcMerge) begin
       return {2'b10, tag.idx[WrTrkW-1:0]};
     end else if (tag.src == SrcCopyRd) begin
-      return {2'b11, {AsmCopyPadW{1'b0}}, tag.idx[CopyIdxW-1:0]};
+      return {2'b11, copy_idx};
     end
     return {1'b0, tag.idx[RdTrkW-1:0]};
   endfunction

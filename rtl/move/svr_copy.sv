@@ -85,22 +85,20 @@ module svr_copy
   logic                                          copy_err_q;
   logic                                          nofit_q;
   logic                                          logged_q;
-  logic         [            2:0]                lcmp_cnt_q;
 
   // Datapath status
   logic                                          rd_idle;
   logic                                          rd_err;
   logic         [   LineIdxW-1:0]                rd_err_line;
   logic                                          pack_idle;
+  logic         [   LcmpCntW-1:0]                lcmp_cnt;
   logic                                          pack_fail;
   logic                                          wr_empty;
   logic                                          wr_quiet;
   logic                                          wr_err;
   logic                                          size_done;
-  logic         [  PageLines-1:0][   ClassW-1:0] size_cls;
   logic         [  ChunkCntW-1:0]                size_chunks;
   logic                                          size_over;
-  logic         [   NumSlots-1:0]                size_usable;
 
   logic                                          rsp;
   logic                                          mark;
@@ -124,7 +122,7 @@ module svr_copy
   assign form_ok    = (cmd_q.kind == MoveDemote) ? mdc_eng_rsp_i.desc.tier :
       (!mdc_eng_rsp_i.desc.tier && has_storage);
 
-  assign drained = rd_idle && (lcmp_cnt_q == '0) && pack_idle && wr_empty;
+  assign drained = rd_idle && (lcmp_cnt == '0) && pack_idle && wr_empty;
   assign err_now = rd_err || (wr_err && !logged_q);
 
   // ==========================================================================
@@ -160,8 +158,8 @@ module svr_copy
         ctl_op.op = LopCommit;
       end
       CpReturn: begin
-        ctl_valid     = locked_q && !abort_sent_q;
-        ctl_op.op     = LopAbort;
+        ctl_valid = locked_q && !abort_sent_q;
+        ctl_op.op = LopAbort;
         ctl_op.poison = copy_err_q || wr_err;
         // A repack that became a promotion and found no frame marks its
         // abort, so that svr_mdc forces the owner's sweep for the waiting
@@ -510,155 +508,57 @@ module svr_copy
   assign pass_first = pack_init;
 
   // ==========================================================================
-  // Copy reads and line order
+  // Copy, compression, packing and destination writes
   // ==========================================================================
-  logic                 line_valid;
-  logic                 line_ready;
-  logic [ LineIdxW-1:0] line_idx;
-  logic [HostDataW-1:0] line_data;
+  logic      [PageLines-1:0][ClassW-1:0] stage_cls;
+  svr_slot_t [ NumSlots-1:0]             stage_slot;
 
-  svr_copy_rd #(
+  svr_copy_path #(
       .Eng(Eng)
-  ) u_rd (
+  ) u_path (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .start_i            (rd_start),
-      .lines_i            (rd_lines),
-      .stop_i             (state_q == CpDrain),
+      .rd_start_i         (rd_start),
+      .rd_lines_i         (rd_lines),
+      .rd_stop_i          (state_q == CpDrain),
       .base_i             (base_op),
-      .idle_o             (rd_idle),
-      .op_valid_o         (rd_op_valid),
-      .op_ready_i         (eng_mdc_ready_i),
-      .op_o               (rd_op),
+      .rd_op_valid_o      (rd_op_valid),
+      .rd_op_ready_i      (eng_mdc_ready_i),
+      .rd_op_o            (rd_op),
       .ldec_eng_rd_valid_i(ldec_eng_rd_valid_i),
       .ldec_eng_rd_i      (ldec_eng_rd_i),
-      .line_valid_o       (line_valid),
-      .line_ready_i       (line_ready),
-      .line_idx_o         (line_idx),
-      .line_data_o        (line_data),
-      .err_o              (rd_err),
-      .err_line_o         (rd_err_line)
-  );
-
-  // ==========================================================================
-  // Compressor
-  // ==========================================================================
-  svr_lop_t                cmp_op;
-  svr_wdata_t              cmp_wdata;
-  logic                    cmp_out_valid;
-  logic                    cmp_out_ready;
-  svr_cop_t                cmp_out_op;
-  /* verilator lint_off UNUSEDSIGNAL */  // store strobes are all set here
-  svr_store_t              cmp_store;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  /* verilator lint_off UNUSEDSIGNAL */  // store index and strobes are not used here
-  logic                    cmp_store_valid;
-  logic       [WrTrkW-1:0] cmp_store_trk;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    cmp_op         = '0;
-    cmp_op.op      = LopWrite;
-    cmp_op.mode    = ModeTiered;
-    cmp_op.prio    = PrioBg;
-    cmp_op.line    = line_idx;
-    cmp_wdata      = '0;
-    cmp_wdata.strb = '1;
-    cmp_wdata.data = line_data;
-  end
-
-  svr_lcmp u_lcmp (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_ni),
-      .hif_lcmp_valid_i       (line_valid),
-      .hif_lcmp_ready_o       (line_ready),
-      .hif_lcmp_op_i          (cmp_op),
-      .hif_lcmp_wdata_i       (cmp_wdata),
-      .lcmp_mdc_valid_o       (cmp_out_valid),
-      .lcmp_mdc_ready_i       (cmp_out_ready),
-      .lcmp_mdc_op_o          (cmp_out_op),
-      .lcmp_ldec_store_valid_o(cmp_store_valid),
-      .lcmp_ldec_store_trk_o  (cmp_store_trk),
-      .lcmp_ldec_store_o      (cmp_store)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lcmp_cnt_q <= '0;
-    end else begin
-      lcmp_cnt_q <= lcmp_cnt_q + 3'(line_valid && line_ready) - 3'(cmp_out_valid && cmp_out_ready);
-    end
-  end
-
-  // ==========================================================================
-  // Sizing and packing
-  // ==========================================================================
-  svr_copy_size u_size (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (size_start),
-      .repack_i    (cmd_q.kind == MoveRepack),
-      .wait_lines_i(cmd_q.wait_lines),
-      .desc_i      (mdc_eng_rsp_i.desc),
-      .done_o      (size_done),
-      .cls_o       (size_cls),
-      .chunks_o    (size_chunks),
-      .over_o      (size_over),
-      .usable_o    (size_usable)
-  );
-
-  logic           [          1:0]             push;
-  svr_copy_beat_t [          1:0]             beat;
-  logic                                       space;
-  logic           [PageLines-1:0][ClassW-1:0] stage_cls;
-  svr_slot_t      [ NumSlots-1:0]             stage_slot;
-
-  svr_copy_pack u_pack (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .init_i      (pack_init),
-      .raw_i       (raw_q),
-      .cls_i       (size_cls),
-      .chunks_i    (need_q),
-      .ptr_i       (dest_ptr_q),
-      .usable_i    (size_usable),
-      .pass_i      (pass),
-      .first_i     (pass_first),
-      .in_valid_i  (cmp_out_valid),
-      .in_ready_o  (cmp_out_ready),
-      .in_line_i   (cmp_out_op.lop.line),
-      .in_cls_i    (cmp_out_op.cmp.cls),
-      .in_payload_i(cmp_store.payload),
-      .in_raw_i    (cmp_store.raw),
-      .push_o      (push),
-      .beat_o      (beat),
-      .space_i     (space),
-      .fail_o      (pack_fail),
-      .cls_o       (stage_cls),
-      .slot_o      (stage_slot),
-      .idle_o      (pack_idle)
-  );
-
-  svr_copy_wr #(
-      .Eng(Eng)
-  ) u_wr (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .move_i          (move_start),
-      .part_i          (cmd_i.pg.part),
-      .push_i          (push),
-      .beat_i          (beat),
-      .space_o         (space),
-      .eng_msch_valid_o(eng_msch_valid_o),
-      .eng_msch_ready_i(eng_msch_ready_i),
-      .eng_msch_req_o  (eng_msch_req_o),
-      .eng_msch_wdata_o(eng_msch_wdata_o),
-      .msch_wr_valid_i (msch_wr_valid_i),
-      .msch_wr_i       (msch_wr_i),
-      .empty_o         (wr_empty),
-      .quiet_o         (wr_quiet),
-      .err_o           (wr_err)
+      .rd_idle_o          (rd_idle),
+      .rd_err_o           (rd_err),
+      .rd_err_line_o      (rd_err_line),
+      .lcmp_cnt_o         (lcmp_cnt),
+      .size_start_i       (size_start),
+      .repack_i           (cmd_q.kind == MoveRepack),
+      .wait_lines_i       (cmd_q.wait_lines),
+      .desc_i             (mdc_eng_rsp_i.desc),
+      .size_done_o        (size_done),
+      .size_chunks_o      (size_chunks),
+      .size_over_o        (size_over),
+      .pack_init_i        (pack_init),
+      .raw_i              (raw_q),
+      .chunks_i           (need_q),
+      .ptr_i              (dest_ptr_q),
+      .pass_i             (pass),
+      .pass_first_i       (pass_first),
+      .pack_fail_o        (pack_fail),
+      .pack_idle_o        (pack_idle),
+      .stage_cls_o        (stage_cls),
+      .stage_slot_o       (stage_slot),
+      .move_i             (move_start),
+      .part_i             (cmd_i.pg.part),
+      .eng_msch_valid_o   (eng_msch_valid_o),
+      .eng_msch_ready_i   (eng_msch_ready_i),
+      .eng_msch_req_o     (eng_msch_req_o),
+      .eng_msch_wdata_o   (eng_msch_wdata_o),
+      .msch_wr_valid_i    (msch_wr_valid_i),
+      .msch_wr_i          (msch_wr_i),
+      .wr_empty_o         (wr_empty),
+      .wr_quiet_o         (wr_quiet),
+      .wr_err_o           (wr_err)
   );
 
   // ==========================================================================

@@ -7,40 +7,40 @@ module svr_copy_chk
   import svr_pkg::*;
   import svr_copy_pkg::*;
 (
-    input logic               clk_i,
-    input logic               rst_ni,
-    input logic               cmd_valid_i,
-    input logic               cmd_ready_o,
-    input logic               done_valid_o,
-    input logic               eng_mdc_valid_o,
-    input logic               eng_mdc_ready_i,
-    input svr_eop_t           eng_mdc_op_o,
-    input svr_desc_t          eng_mdc_stage_o,
-    input logic               eng_alloc_req_valid_o,
-    input logic               eng_alloc_req_ready_i,
-    input svr_areq_t          eng_alloc_req_o,
-    input logic               eng_alloc_free_valid_o,
-    input logic               eng_alloc_free_ready_i,
-    input svr_free_t          eng_alloc_free_o,
-    input logic               eng_msch_valid_o,
-    input logic               eng_msch_ready_i,
-    input svr_dreq_t          eng_msch_req_o,
-    input svr_wdata_t         eng_msch_wdata_o,
-    input logic               eng_hif_fence_req_o,
-    input logic               eng_qos_start_valid_o,
-    input svr_copy_st_e       state_q,
-    input logic               locked_q,
-    input logic         [2:0] lcmp_cnt_q,
-    input logic               rd_idle,
-    input logic               wr_quiet,
-    input logic               pack_idle,
-    input logic               mark_q,
-    input logic               fence_q,
-    input logic               mdc_eng_rsp_valid_i,
-    input svr_ersp_t          mdc_eng_rsp_i,
-    input svr_mvcmd_t         cmd_i,
-    input svr_mvdone_t        done_o,
-    input logic               eng_err_valid_o
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        cmd_valid_i,
+    input logic                        cmd_ready_o,
+    input logic                        done_valid_o,
+    input logic                        eng_mdc_valid_o,
+    input logic                        eng_mdc_ready_i,
+    input svr_eop_t                    eng_mdc_op_o,
+    input svr_desc_t                   eng_mdc_stage_o,
+    input logic                        eng_alloc_req_valid_o,
+    input logic                        eng_alloc_req_ready_i,
+    input svr_areq_t                   eng_alloc_req_o,
+    input logic                        eng_alloc_free_valid_o,
+    input logic                        eng_alloc_free_ready_i,
+    input svr_free_t                   eng_alloc_free_o,
+    input logic                        eng_msch_valid_o,
+    input logic                        eng_msch_ready_i,
+    input svr_dreq_t                   eng_msch_req_o,
+    input svr_wdata_t                  eng_msch_wdata_o,
+    input logic                        eng_hif_fence_req_o,
+    input logic                        eng_qos_start_valid_o,
+    input svr_copy_st_e                state_q,
+    input logic                        locked_q,
+    input logic         [LcmpCntW-1:0] lcmp_cnt,
+    input logic                        rd_idle,
+    input logic                        wr_quiet,
+    input logic                        pack_idle,
+    input logic                        mark_q,
+    input logic                        fence_q,
+    input logic                        mdc_eng_rsp_valid_i,
+    input svr_ersp_t                   mdc_eng_rsp_i,
+    input svr_mvcmd_t                  cmd_i,
+    input svr_mvdone_t                 done_o,
+    input logic                        eng_err_valid_o
 );
 
   // ==========================================================================
@@ -86,7 +86,7 @@ module svr_copy_chk
   a_commit_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     eng_mdc_valid_o && eng_mdc_op_o.op == LopCommit |->
-      rd_idle && wr_quiet && pack_idle && lcmp_cnt_q == '0)
+      rd_idle && wr_quiet && pack_idle && lcmp_cnt == '0)
   else $fatal(1, "%m: a_commit_quiet");
 
   a_stage_stable :
@@ -104,7 +104,7 @@ module svr_copy_chk
   // Destination storage goes back only once the copy has drained
   a_return_drained :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    eng_alloc_free_valid_o && state_q == CpReturn |-> rd_idle && lcmp_cnt_q == '0)
+    eng_alloc_free_valid_o && state_q == CpReturn |-> rd_idle && lcmp_cnt == '0)
   else $fatal(1, "%m: a_return_drained");
 
   a_copy_locked :
@@ -113,7 +113,7 @@ module svr_copy_chk
   else $fatal(1, "%m: a_copy_locked");
 
   a_lcmp_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lcmp_cnt_q <= 3'd3)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lcmp_cnt <= LcmpCntW'(3))
   else $fatal(1, "%m: a_lcmp_bound");
 
   // ==========================================================================

@@ -16,6 +16,9 @@ package svr_copy_pkg;
   localparam int unsigned ChunkIdxW = 3;
   localparam int unsigned ChunkCntW = 4;
 
+  // Lines inside the compressor, at most three
+  localparam int unsigned LcmpCntW = 3;
+
   // Write tag: move epoch above the destination beat
   localparam int unsigned EpochBit = BeatIdxW;
 

@@ -59,19 +59,20 @@ module svr_copy_rd
   // ==========================================================================
   // Slot state
   // ==========================================================================
-  svr_copy_slot_e [CopySlots-1:0]                state_q;
-  logic           [CopySlots-1:0][ LineIdxW-1:0] line_q;
-  logic           [CopySlots-1:0]                err_q;
-  logic           [CopySlots-1:0][HostDataW-1:0] data_q;
-  logic           [CopySlotW-1:0]                tail_q;
-  logic           [CopySlotW-1:0]                head_q;
-  logic                                          ret;
-  logic           [CopySlotW-1:0]                ret_slot;
-  logic                                          take;
+  svr_copy_slot_e [CopySlots-1:0]               state_q;
+  logic           [CopySlots-1:0][LineIdxW-1:0] line_q;
+  logic           [CopySlots-1:0]               err_q;
+  logic           [CopySlotW-1:0]               tail_q;
+  logic           [CopySlotW-1:0]               head_q;
+  logic                                         ret;
+  logic           [CopySlotW-1:0]               ret_slot;
+  logic                                         head_full;
+  logic                                         fetch;
+  logic                                         take;
 
   // Issue register: a request once shown is held until taken
-  logic                                          op_valid_q;
-  svr_eop_t                                      op_q;
+  logic                                         op_valid_q;
+  svr_eop_t                                     op_q;
 
   assign issue = (todo_q != '0) && !stop_i && (state_q[tail_q] == SlotFree) &&
       (!op_valid_q || op_ready_i);
@@ -120,22 +121,25 @@ module svr_copy_rd
   assign ret_slot   = ldec_eng_rd_i.slot;
 
   // ==========================================================================
-  // Output in issue order
+  // Head slot into the output register, in issue order
   // ==========================================================================
-  logic head_full;
+  // A slot is freed when its data is read from the RAM. Its next write can
+  // come only after a new issue, so a read never meets a write of its slot.
+  logic                out_valid_q;
+  logic                out_err_q;
+  logic [LineIdxW-1:0] out_line_q;
 
-  assign head_full    = state_q[head_q] == SlotFull;
-  assign line_valid_o = head_full && !err_q[head_q];
-  assign line_idx_o   = line_q[head_q];
-  assign line_data_o  = data_q[head_q];
-  assign err_o        = head_full && err_q[head_q];
-  assign err_line_o   = line_q[head_q];
-  assign take         = head_full && (err_q[head_q] || line_ready_i);
+  assign head_full = state_q[head_q] == SlotFull;
+  assign take      = out_valid_q && (out_err_q || line_ready_i);
+  assign fetch     = head_full && (!out_valid_q || take);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= {CopySlots{SlotFree}};
-      head_q  <= '0;
+      state_q     <= {CopySlots{SlotFree}};
+      head_q      <= '0;
+      out_valid_q <= 1'b0;
+      out_err_q   <= 1'b0;
+      out_line_q  <= '0;
     end else begin
       if (issue) begin
         state_q[tail_q] <= SlotWait;
@@ -143,9 +147,14 @@ module svr_copy_rd
       if (ret) begin
         state_q[ret_slot] <= SlotFull;
       end
-      if (take) begin
+      if (fetch) begin
         state_q[head_q] <= SlotFree;
         head_q          <= (head_q == LastSlot) ? '0 : head_q + 1'b1;
+        out_valid_q     <= 1'b1;
+        out_err_q       <= err_q[head_q];
+        out_line_q      <= line_q[head_q];
+      end else if (take) begin
+        out_valid_q <= 1'b0;
       end
     end
   end
@@ -155,11 +164,35 @@ module svr_copy_rd
       line_q[tail_q] <= next_line;
     end
     if (ret) begin
-      data_q[ret_slot] <= ldec_eng_rd_i.data;
-      err_q[ret_slot]  <= ldec_eng_rd_i.resp != RespOkay;
+      err_q[ret_slot] <= ldec_eng_rd_i.resp != RespOkay;
     end
   end
 
-  assign idle_o = (todo_q == '0) && !op_valid_q && (state_q == {CopySlots{SlotFree}});
+  // ==========================================================================
+  // Line data
+  // ==========================================================================
+  svr_ram_1r1w #(
+      .Words(CopySlots),
+      .Width(HostDataW)
+  ) u_data (
+      .clk_i    (clk_i),
+      .rd_en_i  (fetch),
+      .rd_addr_i(head_q),
+      .rd_data_o(line_data_o),
+      .wr_en_i  (ret),
+      .wr_addr_i(ret_slot),
+      .wr_data_i(ldec_eng_rd_i.data)
+  );
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign line_valid_o = out_valid_q && !out_err_q;
+  assign line_idx_o = out_line_q;
+  assign err_o = out_valid_q && out_err_q;
+  assign err_line_o = out_line_q;
+
+  assign idle_o = (todo_q == '0) && !op_valid_q && !out_valid_q &&
+      (state_q == {CopySlots{SlotFree}});
 
 endmodule

@@ -1,0 +1,75 @@
+// ============================================================================
+// svr_copy_rd_chk.sv : assertions for svr_copy_rd
+// ============================================================================
+
+/* verilator lint_off SYNCASYNCNET */  // assertions sample the reset
+module svr_copy_rd_chk
+  import svr_pkg::*;
+  import svr_copy_pkg::*;
+(
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           op_valid_o,
+    input logic                           op_ready_i,
+    input svr_eop_t                       op_o,
+    input logic                           line_valid_o,
+    input logic                           line_ready_i,
+    input logic           [ LineIdxW-1:0] line_idx_o,
+    input logic           [HostDataW-1:0] line_data_o,
+    input logic                           ret,
+    input logic           [CopySlotW-1:0] ret_slot,
+    input logic                           issue,
+    input logic           [CopySlotW-1:0] tail_q,
+    input svr_copy_slot_e [CopySlots-1:0] state_q
+);
+
+  // ==========================================================================
+  // Handshakes hold until taken
+  // ==========================================================================
+  a_op_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    op_valid_o && !op_ready_i |=> op_valid_o && $stable(
+      op_o
+  ))
+  else $fatal(1, "%m: a_op_hold");
+
+  a_line_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    line_valid_o && !line_ready_i |=> line_valid_o && $stable(
+      line_idx_o
+  ) && $stable(
+      line_data_o
+  ))
+  else $fatal(1, "%m: a_line_hold");
+
+  // ==========================================================================
+  // Slot use
+  // ==========================================================================
+  a_issue_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> state_q[tail_q] == SlotFree)
+  else $fatal(1, "%m: a_issue_free");
+
+  a_return_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ret |-> state_q[ret_slot] == SlotWait)
+  else $fatal(1, "%m: a_return_waiting");
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  logic slots_busy;
+
+  always_comb begin
+    slots_busy = 1'b1;
+    for (int unsigned slot = 0; slot < CopySlots; slot++) begin
+      if (state_q[slot] == SlotFree) begin
+        slots_busy = 1'b0;
+      end
+    end
+  end
+
+  c_slots_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) slots_busy);
+
+endmodule
+
+bind svr_copy_rd svr_copy_rd_chk u_copy_rd_chk (.*);

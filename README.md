@@ -98,15 +98,17 @@ that measured it.
 | Random 64-byte reads, bypass, 80 cycles downstream | 1.000 lines per cycle, 115 cycles AR to R | at least 0.9 | `make test-tb_throughput` |
 | Random 64-byte reads, compress in place, descriptors cached | 1.000 lines per cycle, 110.9 cycles average AR to R | at least 0.9 | `make test-tb_throughput` |
 | Reads of three partitions while a fourth streams slow writes | 99.3% of their rate with it idle | at least 95% | `make test-tb_wq_share` |
-| Isolation: worst 10,000-cycle window of 15 partitions against their minimum share, partition 0 streaming into a tiered region | at least 100.8% of the minimum for every partition | at least 95% | `make test-tb_qos_isolation` |
-| Isolation: 99th-percentile read latency rise of those partitions | 24.6% to 70.3% (138 cycles idle, 172 to 235 streaming); 14 of 15 miss | at most 25% | `make test-tb_qos_isolation` |
+| Isolation: worst 10,000-cycle window of 15 partitions against their minimum share, partition 0 streaming into a tiered region | 77.9% to 103.6% of the minimum; 6 of 15 miss | at least 95% | `make test-tb_qos_isolation` |
+| Isolation: 99th-percentile read latency rise of those partitions | 38.4% to 121.7% (138 cycles idle, 191 to 306 streaming); 15 of 15 miss | at most 25% | `make test-tb_qos_isolation` |
 | Compressed-tier read over uncompressed-tier read, descriptor hit, one read at a time | +0 / +1 / +1 cycles maximum (one-beat, two-beat in a chunk, two-beat across chunks) | at most 8 | `make test-tb_tier_latency` |
 | The same under moderate load from a bypass region, mean over the uncompressed mean | +5.4 / +1.7 / +8.5 cycles (maxima +10 / +10 / +12 over that mean) | at most 8 | `make test-tb_tier_latency` |
 | Hard partition at 100 lines per 1,024 cycles | 802 lines in 8 periods | within the rate | `make test-tb_qos_change` |
 | Moves with a background bucket of 40 per 1,024 cycles | one move per 4,012 to 4,216 cycles | one per 4,096 | `make test-tb_qos_bg` |
 | Descriptor updates: one page, 8 pages, 512 random pages, 32 pages of one bank | 1.000, 1.000, 1.000, 0.702 per cycle | 1 per cycle | `make test-mdc_update_rate` |
 | AR to dispatch in the host port | 8 cycles | \- | `make test-hif_perf` |
-| Page demotion, promotion in the copy engine alone | 242 and 255 cycles | \- | `make test-move_rate` |
+| Page demotion, promotion in the copy engine alone | 132 and 174 cycles | \- | `make test-move_rate` |
+| Repack in the copy engine alone, 80-cycle downstream latency, 64 lines of class 1, 2, 3, 5 | 322, 460, 543 and 866 cycles | \- | `make test-move_rpk_rate` |
+| Demotion (class 1, 2, 5) and promotion in the copy engine alone, 80-cycle downstream latency | 321, 455, 787 and 1,185 cycles | \- | `make test-move_tier_rate` |
 | Page-move message model | 5,617,010 states, passes; copy without the DR-2 fix fails | \- | `make model` |
 | Descriptor pipeline model | 1,636,541 states, passes; copy without the drain guard fails | \- | `make model` |
 | Hazard ordering of the host port | proved unbounded (abc pdr) at 2 read and 2 write trackers, in 552 s of process time; planted faults fail | \- | `make formal` (in `make ci`) |
@@ -212,23 +214,33 @@ reason where it is known.
     partition. Frames were spread evenly over the partitions in the trace,
     and promotions no longer take frames while writes of their owner are
     parked, which moved the first overdue write from cycle 29,696 to
-    75,776. The cause is not fully isolated.
+    75,776. With 32 copy reads in flight and five scheduler write entries
+    per engine the first overdue write comes at cycle 90,112, and with
+    `+no_bound` the longest write takes 21,388 cycles (32,969 before) and 8
+    writes pass the bound (40 before). The cause is not fully isolated.
   - `tb_gap_tier_mix`: writes to compressed pages wait for repacks past
-    the completion bound. The one repack engine runs without a break (580
-    to 760 cycles a repack) while 4 to 7 pages of each of the four
-    partitions wait, so each partition gets a repack about every 2,300
-    cycles. Pages of a partition are now repacked in circular page order,
-    which halved the longest write (82,817 to 44,467 cycles with
-    `+no_bound`, where every write completes OKAY and the scoreboard and
-    the final walk pass), but more repack throughput is needed. In an
-    experiment not in this release, 16 copy reads in flight and six
-    scheduler write entries for the repack engine cut the longest write by
-    about 30% and both tests still failed, so a second repack engine is the
-    next step. Most of the overdue writes of `tb_tier_random` are of this
-    class too.
-  - `tb_qos_isolation`: the 99th-percentile read latency of 14 of the 15
-    partitions rises by 25.4% to 70.3% while partition 0 streams, against
-    25%, after two attempts. The scheduler adds no queueing there. The
+    the completion bound. The one repack engine runs without a break while
+    4 to 7 pages of each of the four partitions wait. Pages of a partition
+    are repacked in circular page order. With 32 copy reads in flight and
+    five scheduler write entries per engine (host share 44) a repack takes
+    about 545 cycles, against 580 to 760 with 8 reads and 3 entries, and
+    the longest write with `+no_bound` fell from 42,653 to 29,937 cycles
+    (119 to 30 writes over the bound); every write completes OKAY and the
+    scoreboard and the final walk pass. The copy is now bound by the write
+    entries of the lane. With a host share of 40 and 6 and 8 entries for
+    the engines, `tb_tier_random` passes (longest write 17,502 cycles) and
+    this test leaves 22 writes over the bound (longest 26,404), but
+    `tb_qos_isolation` loses more. More scheduler write entries or a second
+    repack engine are the next step.
+  - `tb_qos_isolation`: the 99th-percentile read latency of every one of
+    the 15 partitions rises by 38.4% to 121.7% while partition 0 streams,
+    against 25%, and the worst window of 6 partitions falls to 77.9% to
+    94.6% of their share, against 95%. With 8 copy reads in flight and 3
+    write entries per engine, 14 latency figures missed (23.9% to 71.0%)
+    and every window share held. Partition 0 has no background bucket in
+    this test, so its moves run as fast as the engines allow, and they
+    moved 1,662 background lines against 1,005. Before the engines were
+    enlarged, the scheduler added no queueing there. The
     victims' reads wait ahead of it, in the descriptor cache, whose issue
     stage alternates engine and internal operations with host operations
     one for one, so partition 0's copy reads, locks and commits take every
@@ -316,13 +328,14 @@ reason where it is known.
   after E2.
 - Files over the style's size of about 600 lines of logic (lines that are
   neither blank nor comment): `svr_mdc.sv` (725, most of them the port maps
-  of its five stages), `svr_alloc_pool.sv` (669) and `svr_copy.sv` (608)
-  are not split; `svr_imc.sv` (677) is the top level's wiring.
+  of its five stages) and `svr_alloc_pool.sv` (669) are not split;
+  `svr_imc.sv` (677) is the top level's wiring.
 - Descriptor updates to 32 pages of one bank run at 0.702 per cycle, limited
   by the one-port bank once the update buffer is full.
-- Copy engines hold three scheduler write entries each, so a move writes at
-  most three beats at a time; a demotion takes about 250 cycles in the
-  engine's own test.
+- Copy engines hold five scheduler write entries each and 32 copy reads in
+  flight. At an 80-cycle downstream latency a move that writes more than
+  about 10 beats is bound by its write entries, and a promotion takes about
+  1,200 cycles in the engine's own test.
 - The allocator charges stack traffic of the shared lists to partition 0 in
   `CNT_0_BG_LINES`; its error queue holds four reports per pool and drops a
   fifth (the stack still stops and counts its entries lost); every quota or
