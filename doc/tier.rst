@@ -17,8 +17,8 @@ ring's DRAM traffic and the engine's destination writes on client lane 3 of
 Module                  Contents
 ======================  ==========================================================
 ``svr_tier``            top level, engine commands, error merge, region busy
-``svr_tier_ring``       ring state of 16 partitions, append, pop, fill and spill
-                        choice, error reports
+``svr_tier_ring``       ring state of 16 partitions, append register and offer, pop,
+                        fill and spill choice, error reports
 ``svr_tier_ring_buf``   head and tail buffer RAMs, popped entry
 ``svr_tier_ring_req``   fill and spill request to ``svr_msch``
 ``svr_tier_sweep``      watermarks, force and laps, look-up, append again,
@@ -131,14 +131,21 @@ spill moves a whole line in one access. The tail buffer is circular rather
 than line aligned because a ring of 17 to 32 entries spans three line
 segments, which two line slots cannot hold without a spill.
 
-``tier_mdc_append_ok_o[p]`` is high when the tail buffer of p has a free
-entry and the count is below ``ring_size``. It depends on flops only. An
-append from ``svr_mdc`` is always taken when it is valid. The sweep appends
-again only in a cycle without an append from ``svr_mdc``, so one append
-happens per cycle. An entry that the sweep appends again to a ring whose
-count has reached ``ring_size`` is dropped. Ring bits keep the count within
-the frames held, so this happens only when a page gained a second entry, and
-waiting for room would stop the sweep of every partition.
+An append from ``svr_mdc`` leaves its modify slot through logic, so it is
+registered at the ring's input and written to the tail buffer in the next
+cycle. ``tier_mdc_append_ok_o[p]`` depends on flops only. It is high when
+the ring and the tail buffer of p have a free place, or two free places in a
+cycle in which an entry is written to ring p, so an append shown while it is
+high is always taken in the next cycle. It stays high for as long as a place
+is free. The sweep appends again only in a cycle in which the input register
+is empty, and it may take the last free place, which the offer of that cycle
+then withholds. One append therefore happens per cycle. A checker asserts
+that the entry written in a cycle and the offer never claim more places than
+the ring and the tail buffer have free. An entry that the sweep appends
+again to a ring whose count has reached ``ring_size`` is dropped. Ring bits
+keep the count within the frames held, so this happens only when a page
+gained a second entry, and waiting for room would stop the sweep of every
+partition.
 
 A pop takes the head buffer while it holds entries. When head buffer and
 DRAM are both empty and no fill is in flight, the whole ring is in the tail
@@ -272,6 +279,15 @@ one, to the command waiting for the engine or to the move the engine is
 running is dropped, and so is any page when the queue is full. A queue head
 whose region is no longer enabled and tiered, or is held, is dropped.
 
+A promotion that arrives while its partition is forced (section 5), or in
+the cycle of a force of its partition, is dropped, and a promotion in the
+command register is withdrawn while its partition is forced. A force means
+that a write of the partition is parked for a frame, and a promotion would
+take the frame that the write waits for. ``svr_mdc`` stops raising such
+promotions only once ``svr_hif`` has parked the write, some cycles after the
+force. A promotion that the engine has taken ends as usual, and one queued
+before the force runs if it reaches the engine after the force has ended.
+
 One command register feeds the engine. A demotion is offered when its
 partition has background tokens, and so is the queue head. When both are
 offered they take turns, so neither starves. The command carries the
@@ -340,7 +356,10 @@ Test                            Checks
 ==============================  ==============================================================
 ``tier_ring_basic``             400 appends over four rings with spills and fills, popped in order
 ``tier_ring_onchip``            a 24-entry ring of 20 pages recirculates with no DRAM access
-``tier_ring_full``              an entry appended again to a full ring is dropped, sweep goes on
+``tier_ring_full``              the offer stays up with one free place in the ring or in the tail
+                                buffer; an entry appended again to a full ring is dropped, sweep
+                                goes on; 200 appends from ``svr_mdc`` at random offsets from the
+                                sweep's each take their place and cost one entry appended again
 ``tier_ring_wrap``              2,500 look-ups over rings of 16, 33, 50 and 77 entries that wrap
 ``tier_sweep_watermark``        sweep from above high until low, stop, restart
 ``tier_age_demote``             hotness aged once per lap, then demotion with the right line
@@ -351,7 +370,14 @@ Test                            Checks
                                 is offered, or when a frame is freed during the lap; no lap and
                                 no lapfail while a growth frame is free but not offered, and the
                                 output masked in the cycle a growth frame becomes free
+``tier_lap_count``              a forced lap looks up every page of its partition exactly once,
+                                whatever the sweep holds to append again when the lap begins
 ``tier_promo_dup``              order, duplicates queued and in flight, full queue, no space, hold
+``tier_force_promote``          a promotion that arrives with the force of another partition runs
+                                in turn with the lap; one of the forced partition, with the force
+                                or during the lap, is dropped for good and takes no frame, one in
+                                the command register is withdrawn, and the lap fails as before;
+                                promotions run again once the force has ended
 ``tier_ring_err``               fill and spill errors logged with their line, lost entries skipped
 ``tier_lapfail_fresh``          the lapfail of a failed lap is cleared when a new parking starts
                                 a lap, and that lap frees frames from pages made compressible
@@ -366,7 +392,7 @@ Test                            Checks
 ``tier_random``                 16 partitions, all of the above at random with short region
                                 holds, fixed seed
 ``tier_random_asap7``           ``tier_random`` with the RAM wrappers tiled from the macro models
-``tier_engine_*``               eight of the tests with the copy engine of ``rtl/move``
+``tier_engine_*``               nine of the tests with the copy engine of ``rtl/move``
 ==============================  ==============================================================
 
 Every test passes. The ``tier_engine_*`` targets are defined while
@@ -378,7 +404,8 @@ Every test passes. The ``tier_engine_*`` targets are defined while
 * One LopAge is in flight, so the sweep handles one entry per look-up round
   trip. The answer carries no tag that would allow more.
 * The sweep appends again only in cycles without an append from
-  ``svr_mdc``.
+  ``svr_mdc`` in the input register.
+* An append from ``svr_mdc`` reaches the ring one cycle after it is shown.
 * A ring's base and size may be changed only while the ring is empty.
 * The promotion queue head blocks the queue while its partition has no
   background tokens.

@@ -285,6 +285,7 @@ module tb_tier;
   } ref_ent_t;
 
   ref_ent_t ring_ref[NumPart][$];
+  int ref_out[NumPart];  // popped from the ring, still in the reference
   longint unsigned app_seq[NumPart];
   int unsigned ring_max[NumPart];
   int unsigned ages[NumPart];
@@ -302,10 +303,15 @@ module tb_tier;
     app_seq[pg.part]++;
     ring_ref[pg.part].push_back(e);
     if (ring_ref[pg.part].size() > ring_max[pg.part]) ring_max[pg.part] = ring_ref[pg.part].size();
-    if (ring_ref[pg.part].size() > size) begin
+    if (ref_held(pg.part) > size) begin
       $display("TEST FAILED: %s: ring %0d over its size", shown_name, pg.part);
       $finish;
     end
+  endfunction
+
+  // Entries the ring itself holds
+  function automatic int ref_held(input int p);
+    return ring_ref[p].size() - ref_out[p];
   endfunction
 
   function automatic int ref_live(input int p);
@@ -331,13 +337,17 @@ module tb_tier;
   function automatic void ref_take(input svr_pgref_t pg);
     ref_ent_t e;
     int p = int'(pg.part);
-    while (ring_ref[p].size() != 0 && ring_ref[p][0].lost) void'(ring_ref[p].pop_front());
+    while (ring_ref[p].size() != 0 && ring_ref[p][0].lost) begin
+      void'(ring_ref[p].pop_front());
+      ref_out[p]--;
+    end
     if (ring_ref[p].size() == 0) begin
       $display("TEST FAILED: %s: pop of ring %0d page %0d with the reference ring empty",
                shown_name, p, pg.page);
       $finish;
     end
     e = ring_ref[p].pop_front();
+    ref_out[p]--;
     if (e.pg.region != pg.region || e.pg.page != pg.page) begin
       $display("TEST FAILED: %s: ring %0d popped region %0d page %0d, expected region %0d page %0d",
                shown_name, p, pg.region, pg.page, e.pg.region, e.pg.page);
@@ -722,6 +732,9 @@ module tb_tier;
   int unsigned lapfails = 0;
   int unsigned sweep_drops = 0;
   int unsigned drops_expected = 0;
+  int unsigned force_promote_meets = 0;
+  logic append_late_valid = 1'b0;
+  svr_pgref_t append_late;
   logic [NumPart-1:0] lapfail_q = '0;
 
   // Lap reference: lapfail of p may rise only after the forced look-ups since
@@ -783,17 +796,26 @@ module tb_tier;
     end
   end
 
+  // An append of svr_mdc is written to the ring one cycle after it is shown
   always @(posedge clk) begin
-    if (rst_n) begin
-      if (append_valid) ref_append(append);
+    if (!rst_n) begin
+      append_late_valid = 1'b0;
+    end else begin
+      if (append_late_valid) ref_append(append_late);
       if (dut.u_ring.sweep_append_valid_i && dut.u_ring.sweep_append_ready_o) begin
-        if (ring_ref[dut.u_ring.sweep_append_i.part].size() ==
+        if (ref_held(dut.u_ring.sweep_append_i.part) ==
             int'(csr_part[dut.u_ring.sweep_append_i.part].ring_size))
           sweep_drops++;
         else ref_append(dut.u_ring.sweep_append_i);
       end
+      // a pop counts after the appends of its cycle, which see the ring before it
+      if (dut.u_ring.pop_valid_i && dut.u_ring.pop_ready_o[dut.u_ring.pop_part_i])
+        ref_out[dut.u_ring.pop_part_i]++;
+      if (force_pulse != '0 && promote_valid) force_promote_meets++;
       if (dut.cmd_go) cmds_seen.push_back(dut.cmd_q);
       if (dut.done_valid) dones_seen.push_back(dut.done);
+      append_late_valid = append_valid;
+      append_late = append;
     end
   end
 
@@ -854,7 +876,7 @@ module tb_tier;
 
   task automatic wait_apps();
     int n = 0;
-    while (app_q.size() != 0) begin
+    while (app_q.size() != 0 || append_valid || append_late_valid) begin
       step();
       if (++n > 20000) fail("appends never taken");
     end
@@ -876,8 +898,8 @@ module tb_tier;
       bit empty = 1'b1;
       for (int p = 0; p < NumPart; p++)
       if (ref_live(p) != 0 || dut.u_ring.count_o[p] != '0) empty = 1'b0;
-      if (empty && app_q.size() == 0 && dut.u_sweep.state_q == SweepIdle && !dut.run_valid_q &&
-          !dut.cmd_valid_q)
+      if (empty && app_q.size() == 0 && !append_valid && !append_late_valid &&
+          dut.u_sweep.state_q == SweepIdle && !dut.run_valid_q && !dut.cmd_valid_q)
         break;
       step();
       if (++n > 100000) begin
@@ -918,6 +940,7 @@ module tb_tier;
       need_ref[p] = 1'b0;
       forced_seen[p] = 1'b0;
       lap_ref_active[p] = 1'b0;
+      ref_out[p] = 0;
     end
     if (!$value$plusargs("test=%s", test_name)) test_name = "tier_ring_basic";
     void'($value$plusargs("seed=%d", seed));

@@ -8,7 +8,7 @@
 function automatic bit tier_idle();
   return dut.u_sweep.state_q == SweepIdle && dut.u_sweep.dem_q == DemIdle &&
            !dut.u_sweep.keep_valid_q && !dut.cmd_valid_q && !dut.run_valid_q &&
-           app_q.size() == 0;
+           app_q.size() == 0 && !append_valid && !append_late_valid;
 endfunction
 
 // Until the engine and the sweep have nothing in hand
@@ -101,8 +101,31 @@ endtask
 // ==========================================================================
 // An entry appended again to a full ring is dropped, the sweep goes on
 // ==========================================================================
+bit toggle_bg;
+
+// One free place in the ring, or in the tail buffer, keeps the offer to
+// svr_mdc up in every cycle, so that a retry at any period finds it
+task automatic check_offer_level(input int p, input bit expect_ok, input string what);
+  for (int c = 0; c < 100; c++) begin
+    if (append_ok[p] != expect_ok)
+      fail($sformatf("offer of ring %0d is %0d in cycle %0d with %s", p, append_ok[p], c, what));
+    step();
+  end
+endtask
+
 task automatic t_ring_full();
   int n;
+  set_ring(11, 8);
+  for (int i = 0; i < 7; i++) app_q.push_back('{part: 4'd11, region: 2'd1, page: PageIdxW'(740 + i)});
+  for (int i = 0; i < 31; i++) app_q.push_back('{part: 4'd12, region: 2'd1, page: PageIdxW'(760 + i)});
+  wait_apps();
+  step(20);
+  check_offer_level(11, 1'b1, "one free place in the ring");
+  check_offer_level(12, 1'b1, "one free place in the tail buffer");
+  app_q.push_back('{part: 4'd11, region: 2'd1, page: PageIdxW'(747)});
+  wait_apps();
+  check_offer_level(11, 1'b0, "a full ring");
+
   age_mode = AgeKeep;
   set_ring(10, 4);
   for (int i = 0; i < 4; i++)
@@ -123,7 +146,33 @@ task automatic t_ring_full();
     if (++n > 20000) fail("sweep stopped at a full ring");
   end
   if (sweep_drops != 1) fail($sformatf("%0d entries dropped", sweep_drops));
-  drops_expected = 1;
+
+  // More appends from svr_mdc at random offsets from the sweep's appends:
+  // each one is taken, and one entry appended again is dropped for it. The
+  // background bucket flickers, so that the sweep also appends again in
+  // cycles without a pop.
+  toggle_bg = 1'b1;
+  fork
+    while (toggle_bg) begin
+      bg_ok[10] = rnd(0, 1);
+      step();
+    end
+  join_none
+  for (int i = 0; i < 200; i++) begin
+    step(rnd(0, 12));
+    app_q.push_back('{part: 4'd10, region: 2'd0, page: PageIdxW'(720 + i)});
+    wait_apps();
+    n = 0;
+    while (sweep_drops != 2 + i) begin
+      step();
+      if (++n > 5000) fail($sformatf("%0d entries dropped after %0d appends", sweep_drops, i + 2));
+    end
+    if (dut.u_ring.count_o[10] > 4) fail("ring 10 over its size");
+  end
+  toggle_bg = 1'b0;
+  step(2);
+  bg_ok[10] = 1'b1;
+  drops_expected = 201;
   drain();
 endtask
 
@@ -570,53 +619,167 @@ task automatic t_promo_dup();
 endtask
 
 // ==========================================================================
-// Promotion request in the cycle of a forced sweep
+// A promotion request in the cycle of a force
 // ==========================================================================
+task automatic pulse_force_promote(input int p, input int q, input int r, input int pg);
+  forced_seen[p] = 1'b1;
+  force_pulse[p] = 1'b1;
+  promote_valid = 1'b1;
+  promote = '{part: PartW'(q), region: RegionW'(r), page: PageIdxW'(pg)};
+  step();
+  force_pulse[p] = 1'b0;
+  promote_valid = 1'b0;
+endtask
+
+// The lap of p ends in lapfail after exactly its ring's pages, untouched by
+// the promotion that arrived with the force
+task automatic check_forced_lap(input int p, input int a0, input int d0, input int pages);
+  int n = 0;
+  while (!lapfail[p]) begin
+    step();
+    if (++n > 60000) fail($sformatf("lap of partition %0d never failed", p));
+  end
+  if (forced_ages[p] - a0 != pages)
+    fail($sformatf(
+         "lapfail of %0d after %0d of %0d forced look-ups", p, forced_ages[p] - a0, pages));
+  if (count_dones(p) - d0 < pages) fail("lapfail before the lap's demotions ended");
+endtask
+
+function automatic int cmd_index(input svr_mvcmd_t list[$], input int start, input int kind,
+                                 input int p, input int pg);
+  for (int i = start; i < list.size(); i++)
+    if (int'(list[i].kind) == kind && list[i].pg.part == p && (pg < 0 || list[i].pg.page == pg))
+      return i;
+  return -1;
+endfunction
+
 task automatic t_force_promote();
   int a0;
+  int d0;
+  int c0;
   int n;
-  int promotions;
+  int first_dem;
+  int second_dem;
+  int pro;
+  int meets = 0;
+  svr_mvdone_t last;
 
-  // partition 5: nothing can be demoted, so its forced lap fails
-  for (int i = 0; i < 12; i++) add_page(5, 0, 140 + i, 5, 2);
-  // partition 6: one compressed page to promote
-  add_packed(6, 1, 300);
-  frames_left[6] = 1;
+  // partition 12: eight incompressible pages, so its forced lap frees nothing
+  for (int i = 0; i < 8; i++) add_page(12, 0, 900 + i, 5, 2);
+  add_packed(14, 2, 920);
+  add_packed(12, 2, 921);
+  add_packed(12, 2, 922);
+  add_packed(14, 2, 923);
+  add_packed(12, 2, 924);
+  add_packed(14, 2, 925);
+  add_packed(12, 2, 926);
+  frames_left[14] = 3;
   wait_apps();
   step(20);
-  a0 = forced_ages[5];
 
-  // force and promotion request in the same cycle
-  forced_seen[5] = 1'b1;
-  force_pulse[5] = 1'b1;
-  pulse_promote(6, 1, 300);
-  force_pulse[5] = 1'b0;
-
-  n = 0;
-  while (!lapfail[5] || count_cmds(6, 300) == 0 || !tier_idle()) begin
-    step();
-    if (++n > 60000) fail("forced lap or promotion did not end");
-  end
-  step(200);
-  if (forced_ages[5] - a0 != 12)
-    fail($sformatf("lapfail after %0d forced look-ups", forced_ages[5] - a0));
-  promotions = 0;
-  foreach (cmds_seen[i])
-    if (cmds_seen[i].pg.part == 6 && cmds_seen[i].pg.page == 300 &&
-        cmds_seen[i].kind == MovePromote)
-      promotions++;
-  if (promotions != 1) fail($sformatf("%0d promotions of page 300 instead of 1", promotions));
+  // another partition's promotion: queued and run in turn with the lap
+  a0 = forced_ages[12];
+  d0 = count_dones(12);
+  c0 = cmds_seen.size();
+  pulse_force_promote(12, 14, 2, 920);
+  meets++;
+  check_forced_lap(12, a0, d0, 8);
+  wait_quiet(20000);
+  pro = cmd_index(cmds_seen, c0, MovePromote, 14, 920);
+  first_dem = cmd_index(cmds_seen, c0, MoveDemote, 12, -1);
+  second_dem = first_dem < 0 ? -1 : cmd_index(cmds_seen, first_dem + 1, MoveDemote, 12, -1);
+  if (pro < 0) fail("promotion that arrived with a force was lost");
+  if (count_cmds(14, 920) != 1) fail("promotion that arrived with a force ran twice");
+  if (second_dem >= 0 && pro > second_dem) fail("promotion did not take its turn with the lap");
+  if (!get_desc(key(2'd2, PageIdxW'(920))).tier) fail("page 920 not promoted");
   foreach (dones_seen[i])
-    if (dones_seen[i].pg.part == 6 && dones_seen[i].pg.page == 300 &&
-        dones_seen[i].status != MvCommitted)
-      fail($sformatf("promotion beside the forced lap ended with %s", dones_seen[i].status.name()));
-  if (!get_desc(key(2'd1, PageIdxW'(300))).tier) fail("page not promoted");
-
-  // a freed frame ends the failed lap
-  freed_q.push_back(5);
+    if (dones_seen[i].pg.part == 14 && dones_seen[i].status != MvCommitted)
+      fail("promotion of partition 14 not committed");
+  freed_q.push_back(12);
   while (freed_q.size() != 0) step();
   step(2);
-  if (lapfail[5]) fail("lapfail not cleared by a freed frame");
+  if (lapfail[12]) fail("lapfail not cleared by a freed frame");
+
+  // The force says a write of partition 12 has just parked for a frame, so a
+  // promotion of its own page is dropped, with the force and while the lap
+  // runs, and the frame stays for the parked write
+  frames_left[12] = 1;
+  a0 = forced_ages[12];
+  d0 = count_dones(12);
+  pulse_force_promote(12, 12, 2, 921);
+  meets++;
+  step(20);
+  if (!dut.u_sweep.force_q[12]) fail("lap of partition 12 ended before the second promotion");
+  pulse_promote(12, 2, 922);
+  check_forced_lap(12, a0, d0, 8);
+  wait_quiet(20000);
+  step(2000);
+  if (count_cmds(12, 921) != 0) fail("promotion that arrived with its partition's force started");
+  if (count_cmds(12, 922) != 0) fail("promotion of a forced partition started");
+  if (get_desc(key(2'd2, PageIdxW'(921))).tier || get_desc(key(2'd2, PageIdxW'(922))).tier)
+    fail("page of a forced partition promoted");
+  if (frames_left[12] != 1) fail("frame of the forced partition taken");
+  if (!lapfail[12]) fail("lapfail dropped without a freed frame");
+  if (dut.u_promo.valid_q != '0) fail("promotion of a forced partition still queued");
+  freed_q.push_back(12);
+  while (freed_q.size() != 0) step();
+  step(2);
+
+  // a promotion waiting in the command register behind a running move is
+  // withdrawn when its partition is forced
+  pulse_promote(14, 2, 923);
+  pulse_promote(12, 2, 924);
+  n = 0;
+  while (!(dut.cmd_valid_q && dut.cmd_q.pg.page == 924 && dut.run_valid_q)) begin
+    step();
+    if (++n > 2000) fail("promotion of page 924 not waiting for the engine");
+  end
+  a0 = forced_ages[12];
+  d0 = count_dones(12);
+  pulse_force(12);
+  if (dut.cmd_valid_q) fail("promotion of a forced partition kept in the command register");
+  check_forced_lap(12, a0, d0, 8);
+  wait_quiet(20000);
+  if (count_cmds(12, 924) != 0) fail("withdrawn promotion started");
+  if (count_cmds(14, 923) != 1 || !get_desc(key(2'd2, PageIdxW'(923))).tier)
+    fail("promotion of partition 14 lost beside the withdrawal");
+  freed_q.push_back(12);
+  while (freed_q.size() != 0) step();
+  step(2);
+
+  // a promotion requested with the force is not queued to run later: it
+  // stays dropped when the queue moves on after the force has ended
+  bg_ok[14] = 1'b0;
+  pulse_promote(14, 2, 925);
+  a0 = forced_ages[12];
+  d0 = count_dones(12);
+  pulse_force_promote(12, 12, 2, 926);
+  meets++;
+  check_forced_lap(12, a0, d0, 8);
+  freed_q.push_back(12);
+  while (freed_q.size() != 0) step();
+  step(2);
+  bg_ok[14] = 1'b1;
+  wait_quiet(20000);
+  if (count_cmds(14, 925) != 1) fail("promotion of page 925 did not run");
+  if (count_cmds(12, 926) != 0) fail("promotion requested with its partition's force ran later");
+
+  // once the force has ended, the partition's promotions run again
+  freed_q.push_back(12);
+  while (freed_q.size() != 0) step();
+  step(2);
+  if (lapfail[12] || dut.u_sweep.force_q[12])
+    fail("force of partition 12 not ended by a freed frame");
+  pulse_promote(12, 2, 921);
+  wait_quiet(20000);
+  if (count_cmds(12, 921) != 1) fail("promotion after the force did not run");
+  last = '0;
+  foreach (dones_seen[i]) if (dones_seen[i].pg.page == 921) last = dones_seen[i];
+  if (last.kind != MovePromote || last.status != MvCommitted)
+    fail("promotion after the force not committed");
+  if (!get_desc(key(2'd2, PageIdxW'(921))).tier) fail("page 921 not promoted after the force");
+  if (force_promote_meets != meets)
+    fail($sformatf("%0d of %0d forces met a promotion", force_promote_meets, meets));
   drain();
 endtask
 

@@ -384,6 +384,15 @@ module svr_mdc_hit
       act.out       = s2_req_i.kind == KindHost;
       int_res.valid = s2_req_i.kind == KindPoison;
       log_valid     = s2_req_i.kind == KindPoison;
+    end else if (hit && (s2_req_i.kind == KindWbErr || s2_req_i.kind == KindWalk ||
+                         s2_req_i.kind == KindInstall)) begin
+      // failed write-back whose line is cached: pin it dirty
+      t_touch       = !hit_pend;
+      t_upd         = 1'b1;
+      t_set_pin     = 1'b1;
+      t_set_dirty   = 1'b1;
+      int_res.valid = 1'b1;
+      log_valid     = 1'b1;
     end else if (hit && !hit_pend) begin
       t_touch = 1'b1;
       unique case (s2_req_i.kind)
@@ -435,13 +444,6 @@ module svr_mdc_hit
             int_res.valid  = 1'b1;
           end
         end
-        KindWbErr, KindWalk, KindInstall: begin
-          t_upd         = 1'b1;
-          t_set_pin     = 1'b1;
-          t_set_dirty   = 1'b1;
-          int_res.valid = 1'b1;
-          log_valid     = 1'b1;
-        end
         default: begin
         end
       endcase
@@ -460,13 +462,6 @@ module svr_mdc_hit
         KindPoison, KindClear: begin
           int_res.valid = 1'b1;
           int_res.retry = 1'b1;
-        end
-        KindWbErr, KindWalk, KindInstall: begin
-          t_upd         = 1'b1;
-          t_set_pin     = 1'b1;
-          t_set_dirty   = 1'b1;
-          int_res.valid = 1'b1;
-          log_valid     = 1'b1;
         end
         default: begin
         end

@@ -126,6 +126,7 @@ module svr_tier
   svr_mvdone_t done;
   logic [NumRegion-1:0] sweep_busy;
   logic dem_cancel;
+  logic [NumPart-1:0] sweep_forced;
 
   svr_tier_sweep u_sweep (
       .clk_i                  (clk_i),
@@ -138,6 +139,7 @@ module svr_tier
       .alloc_mdc_frame_valid_i(alloc_mdc_frame_valid_i),
       .mdc_tier_force_i       (mdc_tier_force_i),
       .mdc_tier_park_i        (mdc_tier_park_i),
+      .forced_o               (sweep_forced),
       .tier_mdc_lapfail_o     (tier_mdc_lapfail_o),
       .qos_tier_bg_ok_i       (qos_tier_bg_ok_i),
       .ring_pop_ready_i       (pop_ready),
@@ -174,13 +176,21 @@ module svr_tier
   logic promo_valid;
   logic promo_ready;
   svr_pgref_t promo;
+  logic [NumPart-1:0] part_forced;
+  logic promo_in_valid;
+
+  // A force means that a write of the partition is parked for a frame, which
+  // a promotion would take. Promotions of a forced partition are dropped here,
+  // because svr_mdc stops raising them only once svr_hif has parked the write.
+  assign part_forced    = mdc_tier_force_i | sweep_forced;
+  assign promo_in_valid = mdc_tier_promote_valid_i && !part_forced[mdc_tier_promote_i.part];
 
   svr_tier_promo #(
       .NumMove(2)
   ) u_promo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .in_valid_i  (mdc_tier_promote_valid_i),
+      .in_valid_i  (promo_in_valid),
       .in_i        (mdc_tier_promote_i),
       .move_valid_i({run_valid_q, cmd_valid_q}),
       .move_i      ({run_pg_q, cmd_q.pg}),
@@ -204,7 +214,8 @@ module svr_tier
   logic cmd_load;
   logic prefer_pro_q;
   logic cmd_ready;
-  logic cmd_held;
+  logic cmd_forced;
+  logic cmd_withdraw;
   logic cmd_issue;
   logic cmd_go;
   logic cmd_cancel;
@@ -224,13 +235,14 @@ module svr_tier
   assign promo_ready  = (cmd_load && !pick_dem) || promo_drop;
   assign next_pg      = pick_dem ? demote : promo;
 
-  // A command of a region put on hold before the engine took it is withdrawn.
-  // A demotion goes back to the sweep, a promotion is dropped like one that
-  // found no frame.
-  assign cmd_held     = csr_tier_region_hold_i[cmd_q.pg.region];
-  assign cmd_issue    = cmd_valid_q && !cmd_held;
+  // A command of a region put on hold before the engine took it is withdrawn,
+  // and so is a promotion of a forced partition. A demotion goes back to the
+  // sweep, a promotion is dropped like one that found no frame.
+  assign cmd_forced   = cmd_q.kind == MovePromote && part_forced[cmd_q.pg.part];
+  assign cmd_withdraw = csr_tier_region_hold_i[cmd_q.pg.region] || cmd_forced;
+  assign cmd_issue    = cmd_valid_q && !cmd_withdraw;
   assign cmd_go       = cmd_issue && cmd_ready;
-  assign cmd_cancel   = cmd_valid_q && cmd_held;
+  assign cmd_cancel   = cmd_valid_q && cmd_withdraw;
   assign dem_cancel   = cmd_cancel && cmd_q.kind == MoveDemote;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

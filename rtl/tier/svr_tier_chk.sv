@@ -27,6 +27,8 @@ module svr_tier_chk
     input logic                       cmd_valid_q,
     input logic                       cmd_ready,
     input logic                       cmd_go,
+    input logic                       cmd_cancel,
+    input logic       [  NumPart-1:0] part_forced,
     input svr_mvcmd_t                 cmd_q,
     input logic                       done_valid,
     input logic                       run_valid_q,
@@ -41,7 +43,8 @@ module svr_tier_chk
     input logic                       demote_valid,
     input logic                       demote_ready,
     input svr_pgref_t                 demote,
-    input logic                       mdc_tier_promote_valid_i
+    input logic                       mdc_tier_promote_valid_i,
+    input svr_pgref_t                 mdc_tier_promote_i
 );
 
   // ==========================================================================
@@ -64,10 +67,10 @@ module svr_tier_chk
   ))
   else $fatal(1, "%m: a_msch_hold");
 
-  // A command is kept until the engine takes it, or withdrawn for a hold
+  // A command is kept until the engine takes it, or withdrawn
   a_cmd_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cmd_valid_q && !cmd_ready && !csr_tier_region_hold_i[cmd_q.pg.region] |=>
+    cmd_valid_q && !cmd_ready && !cmd_cancel |=>
       cmd_valid_q && $stable(
       cmd_q
   ))
@@ -142,6 +145,18 @@ module svr_tier_chk
     cmd_go |-> !csr_tier_region_hold_i[cmd_q.pg.region])
   else $fatal(1, "%m: a_move_not_held");
 
+  a_cmd_cancel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_cancel |-> csr_tier_region_hold_i[cmd_q.pg.region] ||
+                   (cmd_q.kind == MovePromote && part_forced[cmd_q.pg.part]))
+  else $fatal(1, "%m: a_cmd_cancel");
+
+  // No promotion starts while its partition waits for a frame
+  a_promote_not_forced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_go && cmd_q.kind == MovePromote |-> !part_forced[cmd_q.pg.part])
+  else $fatal(1, "%m: a_promote_not_forced");
+
   a_done_with_move :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid |-> run_valid_q)
   else $fatal(1, "%m: a_done_with_move");
@@ -189,6 +204,10 @@ module svr_tier_chk
   c_force_and_promote :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     mdc_tier_force_i != '0 && mdc_tier_promote_valid_i);
+
+  c_promote_of_forced :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    mdc_tier_promote_valid_i && part_forced[mdc_tier_promote_i.part]);
 
   c_demote_start :
   cover property (@(posedge clk_i) disable iff (!rst_ni) cmd_go && cmd_q.kind == MoveDemote);

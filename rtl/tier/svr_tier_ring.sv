@@ -80,47 +80,93 @@ module svr_tier_ring
     end else begin
       for (int unsigned p = 0; p < NumPart; p++) begin
         size_q[p]    <= csr_part_i[p].ring_size;
-        size_m1_q[p] <= csr_part_i[p].ring_size - 1'b1;
+        size_m1_q[p] <= csr_part_i[p].ring_size - RingPosW'(1);
       end
     end
   end
 
   // ==========================================================================
-  // Append: svr_mdc first, the sweep in a cycle without one
+  // Append input stage
   // ==========================================================================
-  logic app_fire;
-  logic sweep_full;
-  logic [PartW-1:0] app_part;
-  svr_ring_ent_t app_ent;
-  logic [RingPosW-1:0] app_pos;
-  logic app_last;
-  logic [RingPosW-1:0] app_next;
+  // An append from svr_mdc is registered here and written to the ring in the
+  // next cycle, because it leaves the modify slot of svr_mdc through logic.
+  logic stage_valid_q;
+  svr_pgref_t stage_q;
 
-  for (genvar p = 0; p < NumPart; p++) begin : g_ok
-    assign append_ok_o[p] = tail_cnt_q[p] != HeadCntW'(TopEnt) && cnt_q[p] != RingCntW'(size_q[p]);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      stage_q       <= '0;
+    end else begin
+      stage_valid_q <= mdc_append_valid_i;
+      if (mdc_append_valid_i) begin
+        stage_q <= mdc_append_i;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Room and append offer
+  // ==========================================================================
+  // Room for at least one and two more entries, in the ring and in the tail
+  // buffer, from flops only
+  logic [NumPart-1:0] room_one;
+  logic [NumPart-1:0] room_two;
+
+  for (genvar p = 0; p < NumPart; p++) begin : g_room
+    logic ring_one;
+    logic ring_two;
+    logic tail_one;
+    logic tail_two;
+
+    assign ring_one = cnt_q[p] != RingCntW'(size_q[p]);
+    assign ring_two = ring_one && cnt_q[p] != RingCntW'(size_m1_q[p]);
+    assign tail_one = tail_cnt_q[p] != HeadCntW'(TopEnt);
+    assign tail_two = tail_one && tail_cnt_q[p] != HeadCntW'(TopEnt - 1);
+    assign room_one[p] = ring_one && tail_one;
+    assign room_two[p] = ring_two && tail_two;
+
     assign pop_ready_o[p] = head_cnt_q[p] != '0 ||
                             (dram_cnt_q[p] == '0 && !fill_busy_q[p] && cnt_q[p] != '0);
   end
 
   assign count_o = cnt_q;
+
+  // ==========================================================================
+  // Append: the staged one first, the sweep in a cycle without one
+  // ==========================================================================
+  logic app_fire;
+  logic [PartW-1:0] app_part;
+  logic sweep_full;
+  logic sweep_take;
+  svr_ring_ent_t app_ent;
+  logic [RingPosW-1:0] app_pos;
+  logic app_last;
+  logic [RingPosW-1:0] app_next;
+
   // An entry appended again to a ring that is full is dropped. This happens
   // only when svr_mdc cleared a ring bit of a page that still had an entry, and
   // waiting for room would stop the sweep of every partition.
   assign sweep_full = cnt_q[sweep_append_i.part] == RingCntW'(size_q[sweep_append_i.part]);
-  assign sweep_append_ready_o = !mdc_append_valid_i &&
-                                (append_ok_o[sweep_append_i.part] || sweep_full);
+  assign sweep_take = !stage_valid_q && sweep_append_valid_i && room_one[sweep_append_i.part];
+  assign sweep_append_ready_o = !stage_valid_q && (room_one[sweep_append_i.part] || sweep_full);
 
-  // A refused append from svr_mdc is dropped here and flagged by the checker
   always_comb begin
-    if (mdc_append_valid_i) begin
-      app_fire = append_ok_o[mdc_append_i.part];
-      app_part = mdc_append_i.part;
-      app_ent  = '{valid: 1'b1, rsvd: '0, region: mdc_append_i.region, page: mdc_append_i.page};
+    if (stage_valid_q) begin
+      app_fire = 1'b1;
+      app_part = stage_q.part;
+      app_ent  = '{valid: 1'b1, rsvd: '0, region: stage_q.region, page: stage_q.page};
     end else begin
-      app_fire = sweep_append_valid_i && sweep_append_ready_o && !sweep_full;
+      app_fire = sweep_take;
       app_part = sweep_append_i.part;
       app_ent  = '{valid: 1'b1, rsvd: '0, region: sweep_append_i.region, page: sweep_append_i.page};
     end
+  end
+
+  // An append shown to svr_mdc with the offer lands in the next cycle, so the
+  // offer keeps a place for the append written in this cycle as well
+  for (genvar p = 0; p < NumPart; p++) begin : g_ok
+    assign append_ok_o[p] = app_fire && app_part == PartW'(p) ? room_two[p] : room_one[p];
   end
 
   assign app_pos  = tail_pos_q[app_part];

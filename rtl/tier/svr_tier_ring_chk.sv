@@ -15,6 +15,11 @@ module svr_tier_ring_chk
     input logic                                   sweep_append_valid_i,
     input logic                                   sweep_append_ready_o,
     input svr_pgref_t                             sweep_append_i,
+    input logic                                   mdc_append_valid_i,
+    input svr_pgref_t                             mdc_append_i,
+    input logic       [NumPart-1:0]               append_ok_o,
+    input logic                                   app_fire,
+    input logic       [  PartW-1:0]               app_part,
     input logic       [NumPart-1:0][RingPosW-1:0] size_q,
     input logic       [NumPart-1:0][RingCntW-1:0] cnt_q,
     input logic       [NumPart-1:0][RingCntW-1:0] dram_cnt_q,
@@ -44,6 +49,11 @@ module svr_tier_ring_chk
   ))
   else $fatal(1, "%m: a_sweep_append_hold");
 
+  a_mdc_append_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mdc_append_valid_i |-> append_ok_o[mdc_append_i.part])
+  else $fatal(1, "%m: a_mdc_append_ok");
+
   a_err_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     err_valid_o && !err_ready_i |=> err_valid_o && $stable(
@@ -55,9 +65,33 @@ module svr_tier_ring_chk
   // Counts: head, DRAM and tail parts never exceed the ring
   // ==========================================================================
   for (genvar p = 0; p < NumPart; p++) begin : g_part
+    logic app_into;
+    logic size_steady;
+    logic [RingPosW-1:0] size_past_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        size_past_q <= '0;
+      end else begin
+        size_past_q <= size_q[p];
+      end
+    end
+
+    assign app_into    = app_fire && app_part == PartW'(p);
+    assign size_steady = size_past_q == size_q[p];
+
     a_within_size :
     assert property (@(posedge clk_i) disable iff (!rst_ni) cnt_q[p] <= RingCntW'(size_q[p]))
     else $fatal(1, "%m: a_within_size");
+
+    // This cycle's append and the one the offer permits both have a place.
+    // An append already staged when the ring size changes is not covered.
+    a_offer_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      size_steady |->
+        cnt_q[p] + RingCntW'(app_into) + RingCntW'(append_ok_o[p]) <= RingCntW'(size_q[p]) &&
+        tail_cnt_q[p] + 6'(app_into) + 6'(append_ok_o[p]) <= 6'(RingTopLines * RingLineEnt))
+    else $fatal(1, "%m: a_offer_room");
 
     // entries of a fill in flight are in neither part
     a_parts :

@@ -16,6 +16,7 @@ module svr_tier_sweep
     input  logic           [  NumPart-1:0]                alloc_mdc_frame_valid_i,
     input  logic           [  NumPart-1:0]                mdc_tier_force_i,
     input  logic           [  NumPart-1:0]                mdc_tier_park_i,
+    output logic           [  NumPart-1:0]                forced_o,
     output logic           [  NumPart-1:0]                tier_mdc_lapfail_o,
     input  logic           [  NumPart-1:0]                qos_tier_bg_ok_i,
     // ring
@@ -406,6 +407,8 @@ module svr_tier_sweep
       end
     end
   end
+
+  assign forced_o = force_q;
 
   // The offer also drops while the allocator refreshes a top entry, so the
   // level of free growth frames masks the refusal as well
