@@ -170,6 +170,12 @@ Client     Read entries    Write entries    Notes
 ``rpk``    none            59 to 63         copy destination writes only
 =========  ==============  ===============  ==============================================
 
+The depths and ranges are ``svr_pkg`` parameters (``WrqDepth``,
+``WrqTierNum`` and the others). A queue depth need not be a power of two,
+but it must be a multiple of 16, the select group, and the AXI IDs must be
+at least as wide as the entry index (``MemWidW`` of 7 bits for a write
+queue of 96 entries). Elaboration stops on either violation.
+
 A lane's ready is low only for a request that finds every entry of its
 range and type held. The ``rpk`` lane has no read entries, so its ready is
 low for a read, and the checker asserts that it never presents one. A host
@@ -206,7 +212,8 @@ Stage  Work
 E0     Handshake. The request takes the next free entry of its client and type. A write
        of a lane other than ``ldec`` stores its line at once.
 E1     The line address is compared with the 128 read and 64 write entries, and with
-       the requests of every lane in E1 and E2. Bank and row are extracted.
+       the requests of every lane in E1 and E2. The index of the newest write of the
+       line is encoded, and bank and row are extracted.
 E2     Hazards are resolved and the entry is committed. A merge reads the older line.
 E3     A host line, or the merged line, is written to the host store.
 =====  ==================================================================================
@@ -242,7 +249,9 @@ already issued                            waits for the write's BRESP
 
 An aged write takes no further forwarded reads, so that a stream of reads
 to its line cannot hold it back. Forwarded reads take the write store in
-round-robin order of their entries.
+round-robin order of their entries. The round-robin choice is registered,
+so a forwarded read reads the store 2 cycles after its commit at the
+earliest, and the next choice is ready when it does.
 
 Coverage is tracked per 32-byte half. After a merge it is the union of the
 halves either write covered until the merged strobes are written in E3, so

@@ -151,7 +151,12 @@ module tb_msch;
     .m_rlast_i               (rlast)
   );
 
-  svr_ddr_model u_ddr (
+  svr_ddr_model #(
+    .AddrW(MemAddrW),
+    .DataW(MemDataW),
+    .RidW (MemRidW),
+    .WidW (MemWidW)
+  ) u_ddr (
     .clk_i      (clk),
     .rst_ni     (rst_n),
     .m_awvalid_i(awvalid && aw_gate),

@@ -7,6 +7,8 @@
   // ==========================================================================
   bit  host_rd_stalled;
   bit  mdc_taken_while_host_full;
+  bit  wr_refused      [NumClient];
+  int  wr_open_max     [NumClient];
 
   // A lane is refused only when the entries of its own range are all held
   always @(posedge clk) begin
@@ -22,7 +24,9 @@
             fail($sformatf("client %0d request refused with %0d reads and %0d writes open", c,
                            open_cnt[c][0], open_cnt[c][1]));
           end
+          if (cl_req[c].write) wr_refused[c] = 1'b1;
         end
+        if (open_cnt[c][1] > wr_open_max[c]) wr_open_max[c] = open_cnt[c][1];
       end
       if (cl_valid[Mdc] && cl_ready[Mdc] && open_cnt[Host][0] >= int'(RdqHostMax)) begin
         mdc_taken_while_host_full = 1'b1;
@@ -659,6 +663,29 @@
     report("two-beat lines");
   endtask
 
+  // Every write range fills up under slow write responses. The monitor above
+  // fails a refusal that comes before the range is full.
+  task automatic test_wr_ranges();
+    u_ddr.set_latency(300);
+    latency = 300;
+    for (int c = 0; c < NumClient; c++) begin
+      for (int i = 0; i < int'(WrEntries[c]) + 8; i++) begin
+        add(c, make_item(c, 1'b1, 1'b0, make_line(8 + c, 40 + i, c), PrioShare, 0));
+      end
+    end
+    wait_idle(60000);
+    check_image();
+    for (int c = 0; c < NumClient; c++) begin
+      $display("%s: client %0d held up to %0d of %0d write entries", test_name, c,
+               wr_open_max[c], WrEntries[c]);
+      if (wr_open_max[c] < int'(WrEntries[c])) begin
+        fail($sformatf("client %0d never held all %0d of its write entries", c, WrEntries[c]));
+      end
+      if (c != Host && !wr_refused[c]) fail($sformatf("client %0d write never refused", c));
+    end
+    report("write ranges");
+  endtask
+
   // random traffic on all five lanes with two-beat pairs, partial writes and merges
   task automatic test_lanes(int count);
     item_t item;
@@ -730,6 +757,7 @@
   `SVR_MSCH_TEST("msch_age",          test_age())
   `SVR_MSCH_TEST("msch_prio",         test_prio())
   `SVR_MSCH_TEST("msch_two_beat",     test_two_beat())
+  `SVR_MSCH_TEST("msch_wr_ranges",    test_wr_ranges())
   `SVR_MSCH_TEST("msch_lanes",        test_lanes(6000))
   `SVR_MSCH_TEST("msch_lanes_slow", begin
       u_ddr.set_ready(60, 70, 40);

@@ -81,6 +81,11 @@ module svr_msch
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // The AXI IDs carry the queue entries
+  if (MemRidW < RdIdxW || MemWidW < WrIdxW) begin : g_id_check
+    $error("svr_msch: an AXI ID is narrower than its queue index");
+  end
+
   // ==========================================================================
   // Client ports in client order
   // ==========================================================================
@@ -98,11 +103,11 @@ module svr_msch
   assign client_wdata = {
     rpk_msch_wdata_i, tier_msch_wdata_i, alloc_msch_wdata_i, mdc_msch_wdata_i, ldec_msch_wdata_i
   };
-  assign ldec_msch_ready_o  = client_ready[ClientHost];
-  assign mdc_msch_ready_o   = client_ready[ClientMdc];
+  assign ldec_msch_ready_o = client_ready[ClientHost];
+  assign mdc_msch_ready_o = client_ready[ClientMdc];
   assign alloc_msch_ready_o = client_ready[ClientAlloc];
-  assign tier_msch_ready_o  = client_ready[ClientTier];
-  assign rpk_msch_ready_o   = client_ready[ClientRpk];
+  assign tier_msch_ready_o = client_ready[ClientTier];
+  assign rpk_msch_ready_o = client_ready[ClientRpk];
 
   // ==========================================================================
   // Interconnect
@@ -147,8 +152,8 @@ module svr_msch
   logic             [NumClient-1:0]               fwd_inc;
   logic             [ WrqDepth-1:0]               wr_fwd_hold;
   logic             [NumClient-1:0][  WrIdxW-1:0] rd_widx;
-  logic             [NumClient-1:0]               merge_credit;
-  logic             [NumClient-1:0][   PartW-1:0] merge_credit_part;
+  logic                                           merge_credit;
+  logic             [    PartW-1:0]               merge_credit_part;
 
   // selection and launch
   logic             [ NumLevel-1:0][RdqDepth-1:0] rd_level;
@@ -162,6 +167,7 @@ module svr_msch
   logic             [   RdIdxW-1:0]               rd_cand_idx;
   logic                                           rd_cand_old;
   logic                                           rd_cand_pair;
+  logic                                           rd_cand_hold;
   svr_msch_ent_t                                  rd_cand_ent;
   logic                                           wr_pick_valid;
   logic             [   WrIdxW-1:0]               wr_pick_idx;
@@ -173,6 +179,7 @@ module svr_msch
   logic                                           wr_cand_ok;
   logic                                           wr_cand_urgent;
   logic                                           wr_cand_old;
+  logic                                           wr_cand_hold;
   svr_msch_ent_t                                  wr_cand_ent;
   logic                                           rd_launch;
   logic                                           wr_launch;
@@ -189,6 +196,7 @@ module svr_msch
   logic             [  NumBank-1:0]               row_open;
   logic             [  NumBank-1:0][    RowW-1:0] row;
   logic             [  NumBank-1:0]               row_capped;
+  svr_msch_cap_t    [   NumCap-1:0]               cap;
 
   // returns
   logic                                           fwd_valid;
@@ -304,10 +312,12 @@ module svr_msch
       .level_o         (rd_level),
       .pick_valid_i    (rd_pick_valid),
       .pick_idx_i      (rd_pick_idx),
+      .cap_i           (cap),
       .cand_valid_o    (rd_cand_valid),
       .cand_idx_o      (rd_cand_idx),
       .cand_old_o      (rd_cand_old),
       .cand_pair_o     (rd_cand_pair),
+      .cand_hold_o     (rd_cand_hold),
       .cand_ent_o      (rd_cand_ent),
       .launch_i        (rd_launch),
       .waiting_o       (rd_waiting),
@@ -364,11 +374,13 @@ module svr_msch
       .pick_valid_i    (wr_pick_valid),
       .pick_idx_i      (wr_pick_idx),
       .pick_urgent_i   (wr_pick_level == LevelW'(LvlUrgent)),
+      .cap_i           (cap),
       .cand_valid_o    (wr_cand_valid),
       .cand_idx_o      (wr_cand_idx),
       .cand_ok_o       (wr_cand_ok),
       .cand_urgent_o   (wr_cand_urgent),
       .cand_old_o      (wr_cand_old),
+      .cand_hold_o     (wr_cand_hold),
       .cand_ent_o      (wr_cand_ent),
       .launch_i        (wr_launch),
       .wdata_valid_o   (wdata_valid),
@@ -429,6 +441,7 @@ module svr_msch
       .rd_cand_old_i   (rd_cand_old),
       .rd_cand_pair_i  (rd_cand_pair),
       .rd_cand_ent_i   (rd_cand_ent),
+      .rd_cand_hold_i  (rd_cand_hold),
       .rd_waiting_i    (rd_waiting),
       .rd_block_i      (rd_block),
       .rd_launch_o     (rd_launch),
@@ -436,6 +449,7 @@ module svr_msch
       .wr_cand_idx_i   (wr_cand_idx),
       .wr_cand_urgent_i(wr_cand_urgent),
       .wr_cand_old_i   (wr_cand_old),
+      .wr_cand_hold_i  (wr_cand_hold),
       .wr_cand_ent_i   (wr_cand_ent),
       .wr_pending_i    (wr_pending),
       .wr_launch_o     (wr_launch),
@@ -448,6 +462,7 @@ module svr_msch
       .row_open_o      (row_open),
       .row_o           (row),
       .row_capped_o    (row_capped),
+      .cap_o           (cap),
       .beat_valid_o    (msch_csr_beat_valid_o),
       .beat_write_o    (msch_csr_beat_write_o),
       .beat_narrow_o   (msch_csr_beat_narrow_o),

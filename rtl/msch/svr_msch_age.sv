@@ -32,6 +32,8 @@ module svr_msch_age
   logic [NumClient-1:0]             head_valid;
   logic [NumClient-1:0][  IdxW-1:0] head_idx;
   logic [NumClient-1:0][  AgeW-1:0] head_age;
+  logic [NumClient-1:0]             best_client;
+  logic [NumClient-1:0]             take_idle;
 
   // FIFO handshakes per client, also read by the checker
   /* verilator lint_off UNUSEDSIGNAL */  // a client may have no entries
@@ -113,7 +115,7 @@ module svr_msch_age
       );
 
       assign stale         = fifo_valid[c] && !aged_local[fifo_head];
-      assign pop[c]        = stale || take[c];
+      assign pop[c]        = slot_launch_i ? stale || best_client[c] : stale || take_idle[c];
       assign count[c]      = CountW'(fifo_count);
       assign head_valid[c] = fifo_valid[c] && aged_local[fifo_head];
       assign head_idx[c]   = IdxW'(Base[c] + int'(fifo_head));
@@ -126,13 +128,14 @@ module svr_msch_age
   // ==========================================================================
   // The oldest live head moves to the old slot when the slot is empty,
   // stale, or launched in this cycle, so that aged entries can launch in
-  // consecutive cycles. The lowest client wins a tie.
-  logic                 slot_free;
-  logic                 best_found;
-  logic [     IdxW-1:0] best_idx;
-  logic [NumClient-1:0] best_client;
+  // consecutive cycles. The lowest client wins a tie. The launch arrives
+  // late in the cycle, so the pops and the slot update are formed for both
+  // outcomes and the launch only selects between them.
+  logic            slot_idle;
+  logic            best_found;
+  logic [IdxW-1:0] best_idx;
 
-  assign slot_free = !old_valid_q || !aged_i[old_idx_q] || slot_launch_i;
+  assign slot_idle = !old_valid_q || !aged_i[old_idx_q];
 
   always_comb begin
     logic [AgeW-1:0] best_age;
@@ -151,15 +154,32 @@ module svr_msch_age
     end
   end
 
-  assign take = slot_free ? best_client : '0;
+  logic            next_valid;
+  logic [IdxW-1:0] next_idx;
+
+  assign take_idle = slot_idle ? best_client : '0;
+  assign take      = slot_launch_i ? best_client : take_idle;
+
+  always_comb begin
+    if (slot_idle) begin
+      next_valid = best_found;
+      next_idx   = best_idx;
+    end else begin
+      next_valid = old_valid_q;
+      next_idx   = old_idx_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       old_valid_q <= 1'b0;
       old_idx_q   <= '0;
-    end else if (slot_free) begin
+    end else if (slot_launch_i) begin
       old_valid_q <= best_found;
       old_idx_q   <= best_idx;
+    end else begin
+      old_valid_q <= next_valid;
+      old_idx_q   <= next_idx;
     end
   end
 

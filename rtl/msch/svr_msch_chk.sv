@@ -50,36 +50,37 @@ module svr_msch_chk
     input logic                w_fifo_ready,
 
     // client payloads and queue state
-    input svr_dreq_t                                  ldec_msch_req_i,
-    input svr_dreq_t                                  mdc_msch_req_i,
-    input svr_dreq_t                                  alloc_msch_req_i,
-    input svr_dreq_t                                  tier_msch_req_i,
-    input svr_dreq_t                                  rpk_msch_req_i,
-    input logic                                       m_bvalid_i,
-    input logic             [  MemWidW-1:0]           m_bid_i,
-    input logic                                       m_rvalid_i,
-    input logic             [  MemRidW-1:0]           m_rid_i,
-    input logic             [ RdqDepth-1:0]           rd_valid_q,
-    input logic             [ RdqDepth-1:0]           rd_issued_q,
-    input logic             [ WrqDepth-1:0]           wr_valid_q,
-    input logic             [ WrqDepth-1:0]           wr_issued_q,
-    input logic             [ WrqDepth-1:0][RdIdxW:0] wr_rd_cnt_q,
-    input logic             [ WrqDepth-1:0][RdIdxW:0] wr_fwd_cnt_q,
-    input logic             [ WrqDepth-1:0]           wr_fwd_pend,
-    input logic                                       rd_cnt_dec,
-    input logic             [   WrIdxW-1:0]           rd_cnt_dec_idx,
-    input logic                                       fwd_dec,
-    input logic             [   WrIdxW-1:0]           fwd_dec_idx,
-    input svr_msch_rd_cmt_t [NumClient-1:0]           rd_cmt,
-    input svr_msch_wr_cmt_t [NumClient-1:0]           wr_cmt,
-    input logic                                       mresp_valid,
-    input logic                                       mresp_room,
-    input logic             [ RdqDepth-1:0]           rd_aged_q,
-    input logic             [ RdqDepth-1:0]           rd_link_q,
-    input logic                                       rd_launch,
-    input logic             [   RdIdxW-1:0]           rd_launch_idx,
-    input logic                                       wr_launch,
-    input logic             [   WrIdxW-1:0]           wr_launch_idx
+    input svr_dreq_t                                      ldec_msch_req_i,
+    input svr_dreq_t                                      mdc_msch_req_i,
+    input svr_dreq_t                                      alloc_msch_req_i,
+    input svr_dreq_t                                      tier_msch_req_i,
+    input svr_dreq_t                                      rpk_msch_req_i,
+    input logic                                           m_bvalid_i,
+    input logic             [  MemWidW-1:0]               m_bid_i,
+    input logic                                           m_rvalid_i,
+    input logic             [  MemRidW-1:0]               m_rid_i,
+    input logic             [ RdqDepth-1:0]               rd_valid_q,
+    input logic             [ RdqDepth-1:0]               rd_issued_q,
+    input logic             [ WrqDepth-1:0]               wr_valid_q,
+    input logic             [ WrqDepth-1:0]               wr_issued_q,
+    input logic             [ WrqDepth-1:0][    RdIdxW:0] wr_rd_cnt_q,
+    input logic             [ WrqDepth-1:0][    RdIdxW:0] wr_fwd_cnt_q,
+    input logic             [ WrqDepth-1:0]               wr_fwd_pend,
+    input logic                                           rd_cnt_dec,
+    input logic             [   WrIdxW-1:0]               rd_cnt_dec_idx,
+    input logic                                           fwd_dec,
+    input logic             [   WrIdxW-1:0]               fwd_dec_idx,
+    input svr_msch_rd_cmt_t [NumClient-1:0]               rd_cmt,
+    input svr_msch_wr_cmt_t [NumClient-1:0]               wr_cmt,
+    input logic             [NumClient-1:0][WrqDepth-1:0] wr_match,
+    input logic                                           mresp_valid,
+    input logic                                           mresp_room,
+    input logic             [ RdqDepth-1:0]               rd_aged_q,
+    input logic             [ RdqDepth-1:0]               rd_link_q,
+    input logic                                           rd_launch,
+    input logic             [   RdIdxW-1:0]               rd_launch_idx,
+    input logic                                           wr_launch,
+    input logic             [   WrIdxW-1:0]               wr_launch_idx
 );
 
   // ==========================================================================
@@ -228,6 +229,13 @@ module svr_msch_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (wr_fwd_pend & ~(wr_valid_q & ~wr_issued_q)) == '0
       && !(wr_launch && wr_fwd_pend[wr_launch_idx]));
+
+  // At most one write of a line is the newest, because E1 encodes the match
+  // by OR-ing the indices.
+  for (genvar c = 0; c < NumClient; c++) begin : g_newest
+    a_newest_unique :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wr_match[c]));
+  end
 
   // a merge lands only on a queued host entry
   for (genvar c = 0; c < NumClient; c++) begin : g_merge
@@ -394,6 +402,7 @@ bind svr_msch svr_msch_chk u_svr_msch_chk (
     .fwd_dec_idx             (fwd_dec_idx),
     .rd_cmt                  (rd_cmt),
     .wr_cmt                  (wr_cmt),
+    .wr_match                (wr_match),
     .mresp_valid             (mresp_valid),
     .mresp_room              (mresp_room),
     .rd_aged_q               (u_rdq.aged_q),

@@ -6,14 +6,14 @@ module svr_msch_credit
   import svr_pkg::*;
   import svr_msch_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic [NumClient-1:0]            merge_i,
-    input  logic [NumClient-1:0][PartW-1:0] merge_part_i,
-    input  logic                            free_i,
-    input  logic [    PartW-1:0]            free_part_i,
-    output logic                            credit_valid_o,
-    output logic [    PartW-1:0]            credit_part_o
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             merge_i,
+    input  logic [PartW-1:0] merge_part_i,
+    input  logic             free_i,
+    input  logic [PartW-1:0] free_part_i,
+    output logic             credit_valid_o,
+    output logic [PartW-1:0] credit_part_o
 );
 
   localparam int unsigned CntW = WrIdxW + 1;
@@ -45,20 +45,13 @@ module svr_msch_credit
       .gnt_valid_o(gnt_valid)
   );
 
+  // The grant and the freed entry are known early and the merge late, so
+  // both counts are formed first and the merge selects between them.
   always_comb begin
     for (int p = 0; p < NumPart; p++) begin
-      pend_d[p] = pend_q[p];
-      for (int c = 0; c < NumClient; c++) begin
-        if (merge_i[c] && merge_part_i[c] == PartW'(p)) begin
-          pend_d[p] = pend_d[p] + 1'b1;
-        end
-      end
-      if (free_i && free_part_i == PartW'(p)) begin
-        pend_d[p] = pend_d[p] + 1'b1;
-      end
-      if (gnt[p]) begin
-        pend_d[p] = pend_d[p] - 1'b1;
-      end
+      logic [CntW-1:0] base;
+      base      = pend_q[p] - CntW'(gnt[p]) + CntW'(free_i && free_part_i == PartW'(p));
+      pend_d[p] = merge_i && merge_part_i == PartW'(p) ? base + 1'b1 : base;
     end
   end
 

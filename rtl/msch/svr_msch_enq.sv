@@ -65,11 +65,12 @@ module svr_msch_enq
     output logic             [NumClient-1:0]               fwd_inc_o,
     output logic             [ WrqDepth-1:0]               fwd_hold_o,
     output logic             [NumClient-1:0][  WrIdxW-1:0] rd_widx_o,
-    output logic             [NumClient-1:0]               credit_o,
-    output logic             [NumClient-1:0][   PartW-1:0] credit_part_o
+    output logic                                           credit_o,
+    output logic             [    PartW-1:0]               credit_part_o
 );
 
   localparam int unsigned CntW = RdIdxW + 1;
+  localparam int unsigned IncW = $clog2(NumClient + 1);
 
   // ==========================================================================
   // Stage E0: acceptance
@@ -112,7 +113,8 @@ module svr_msch_enq
   logic            [NumClient-1:0][    BankW-1:0] e2_bank_q;
   logic            [NumClient-1:0][     RowW-1:0] e2_row_q;
   logic            [NumClient-1:0][ RdqDepth-1:0] e2_rd_match_q;
-  logic            [NumClient-1:0][ WrqDepth-1:0] e2_wr_match_q;
+  logic            [NumClient-1:0]                e2_newest_q;
+  logic            [NumClient-1:0][   WrIdxW-1:0] e2_newest_idx_q;
   logic            [NumClient-1:0][NumClient-1:0] e2_prev_match_q;
   logic            [NumClient-1:0][NumClient-1:0] e2_same_match_q;
 
@@ -189,6 +191,21 @@ module svr_msch_enq
     end
   end
 
+  // The compare finds at most one newest write, so its index is the OR of
+  // the indices that match. The checker asserts that the match is one-hot.
+  logic [NumClient-1:0]             e1_newest;
+  logic [NumClient-1:0][WrIdxW-1:0] e1_newest_idx;
+
+  always_comb begin
+    for (int c = 0; c < NumClient; c++) begin
+      e1_newest[c]     = |wr_match_i[c];
+      e1_newest_idx[c] = '0;
+      for (int i = 0; i < WrqDepth; i++) begin
+        e1_newest_idx[c] |= wr_match_i[c][i] ? WrIdxW'(i) : '0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       e2_valid_q <= '0;
@@ -207,7 +224,8 @@ module svr_msch_enq
         e2_bank_q[c]       <= e1_bank[c];
         e2_row_q[c]        <= e1_row[c];
         e2_rd_match_q[c]   <= rd_match_i[c];
-        e2_wr_match_q[c]   <= wr_match_i[c];
+        e2_newest_q[c]     <= e1_newest[c];
+        e2_newest_idx_q[c] <= e1_newest_idx[c];
         e2_prev_match_q[c] <= e1_prev_match[c];
         e2_same_match_q[c] <= e1_same_match[c];
       end
@@ -266,12 +284,65 @@ module svr_msch_enq
   // the launch choice off the hazard logic. A write that a read in E2 may
   // forward from is held back for that cycle instead, unless it is aged.
   // A merge target is already kept off the port by the merge reservation.
+  // The hold vector is formed in E1 and registered, because it reaches the
+  // launch through the write eligibility.
+  logic [WrqDepth-1:0] e1_fwd_hold;
+
   always_comb begin
-    fwd_hold_o = '0;
+    e1_fwd_hold = '0;
     for (int c = 0; c < NumClient; c++) begin
-      if (e2_valid_q[c] && !e2_req_q[c].write) begin
-        fwd_hold_o |= e2_wr_match_q[c];
+      if (e1_valid_q[c] && !e1_req_q[c].write) begin
+        e1_fwd_hold |= wr_match_i[c];
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_hold_o <= '0;
+    end else begin
+      fwd_hold_o <= e1_fwd_hold;
+    end
+  end
+
+  // More than one bit set, by a balanced tree, because the count is too slow
+  // for the merge decision
+  localparam int unsigned TreeN = 1 << $clog2(RdqDepth);
+
+  function automatic logic several(input logic [RdqDepth-1:0] vec);
+    logic [TreeN-1:0] any;
+    logic [TreeN-1:0] many;
+    any  = TreeN'(vec);
+    many = '0;
+    for (int width = TreeN >> 1; width >= 1; width = width >> 1) begin
+      for (int i = 0; i < width; i++) begin
+        many[i] = many[2*i] || many[2*i+1] || (any[2*i] && any[2*i+1]);
+        any[i]  = any[2*i] || any[2*i+1];
+      end
+    end
+    return many[0];
+  endfunction
+
+  // Older reads of the line that no queued write waits for yet. The read
+  // completing in this cycle is taken out through its index, so that the
+  // completion does not run through the vector.
+  logic [NumClient-1:0][RdqDepth-1:0] claims_old;
+  logic [NumClient-1:0]               done_hit;
+  logic [NumClient-1:0]               old_zero;
+  logic [NumClient-1:0][    CntW-1:0] old_cnt;
+
+  always_comb begin
+    for (int c = 0; c < NumClient; c++) begin
+      claims_old[c] = e2_rd_match_q[c] & rd_valid_i & ~rd_blk_i;
+      for (int o = 0; o < NumClient; o++) begin
+        if (e2_prev_match_q[c][o] && !prev_write_q[o]
+            && rd_valid_i[prev_rd_idx_q[o]] && !rd_blk_i[prev_rd_idx_q[o]]) begin
+          claims_old[c][prev_rd_idx_q[o]] = 1'b1;
+        end
+      end
+      done_hit[c] = rd_done_i && claims_old[c][rd_done_idx_i];
+      old_cnt[c]  = CntW'($countones(claims_old[c]));
+      old_zero[c] = claims_old[c] == '0 || (done_hit[c] && !several(claims_old[c]));
     end
   end
 
@@ -313,6 +384,8 @@ module svr_msch_enq
       logic                          cand_cov_hi;
       logic                          same_write;
       logic           [RdqDepth-1:0] claims;
+      logic                          claims_zero;
+      logic           [    IncW-1:0] same_cnt;
       logic           [    CntW-1:0] rd_cnt;
       logic                          own_cov_lo;
       logic                          own_cov_hi;
@@ -333,14 +406,8 @@ module svr_msch_enq
           && ((row_i[e2_bank_q[c]] == e2_row_q[c]) != row_capped_i[e2_bank_q[c]]);
 
       // newest write to the line: queued, committed last cycle, or same cycle
-      cand = 1'b0;
-      cand_idx = '0;
-      for (int i = 0; i < WrqDepth; i++) begin
-        if (e2_wr_match_q[c][i] && wr_valid_i[i]) begin
-          cand     = 1'b1;
-          cand_idx = WrIdxW'(i);
-        end
-      end
+      cand_idx = e2_newest_idx_q[c];
+      cand = e2_newest_q[c] && wr_valid_i[cand_idx];
       for (int o = 0; o < NumClient; o++) begin
         if (e2_prev_match_q[c][o] && prev_write_q[o]) begin
           cand     = 1'b1;
@@ -372,27 +439,29 @@ module svr_msch_enq
       cand_old      = !cand_same && wr_old_i[cand_idx];
       cand_fwd_zero = cand_same || wr_fwd_zero_i[cand_idx];
 
-      // older reads of the line that no queued write waits for yet
-      claims        = e2_rd_match_q[c] & rd_valid_i & ~rd_blk_i & ~rd_done_vec;
-      for (int o = 0; o < NumClient; o++) begin
-        if (e2_prev_match_q[c][o] && !prev_write_q[o]
-            && rd_valid_i[prev_rd_idx_q[o]] && !rd_blk_i[prev_rd_idx_q[o]]
-            && !rd_done_vec[prev_rd_idx_q[o]]) begin
-          claims[prev_rd_idx_q[o]] = 1'b1;
-        end
-      end
+      // older reads, then the reads of lower lanes in this cycle
+      claims = claims_old[c] & ~rd_done_vec;
       same_write = 1'b0;
+      same_cnt = '0;
       for (int o = 0; o < NumClient; o++) begin
         if (o < c && e2_same_match_q[c][o]) begin
           if (res_write[o]) begin
             same_write = 1'b1;
             claims     = '0;
+            same_cnt   = '0;
           end else begin
             claims[e2_rd_idx_q[o]] = 1'b1;
+            same_cnt               = same_cnt + 1'b1;
           end
         end
       end
-      rd_cnt = CntW'($countones(claims));
+      if (same_write) begin
+        rd_cnt      = CntW'(same_cnt);
+        claims_zero = same_cnt == '0;
+      end else begin
+        rd_cnt      = old_cnt[c] - CntW'(done_hit[c]) + CntW'(same_cnt);
+        claims_zero = old_zero[c] && same_cnt == '0;
+      end
 
       own_cov_lo = e2_cov_q[c][0];
       own_cov_hi = e2_cov_q[c][1];
@@ -400,7 +469,7 @@ module svr_msch_enq
 
       merge = c == ClientHost && merge_rsv_o[c] && mresp_room_i && req.write && cand_live
           && cand_host
-          && !cand_issued && !cand_urgent && cand_fwd_zero && claims == '0 && !same_write
+          && !cand_issued && !cand_urgent && cand_fwd_zero && claims_zero && !same_write
           && !seen_later[c];
 
       // read commit
@@ -440,9 +509,6 @@ module svr_msch_enq
       claim_vec_o[c] = claims;
       claim_widx_o[c] = e2_wr_idx_q[c];
 
-      credit_o[c] = wr_cmt_o[c].valid && merge;
-      credit_part_o[c] = req.part;
-
       res_write[c] = wr_cmt_o[c].valid;
       res_wr_idx[c] = e2_wr_idx_q[c];
       res_host[c] = wr_cmt_o[c].host;
@@ -453,6 +519,10 @@ module svr_msch_enq
   /* verilator lint_on ALWCOMBORDER */
 
   assign wr_cmt_wline_o = e2_wline_q;
+
+  // only host writes merge, and a merge returns the credit of its own entry
+  assign credit_o      = wr_cmt_o[ClientHost].valid && wr_cmt_o[ClientHost].merge;
+  assign credit_part_o = e2_req_q[ClientHost].part;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

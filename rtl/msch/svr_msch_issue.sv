@@ -20,6 +20,7 @@ module svr_msch_issue
     /* verilator lint_off UNUSEDSIGNAL */  // row hit was used by the select
     input  svr_msch_ent_t              rd_cand_ent_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                       rd_cand_hold_i,
     input  logic                       rd_waiting_i,
     input  logic                       rd_block_i,
     output logic                       rd_launch_o,
@@ -29,6 +30,7 @@ module svr_msch_issue
     input  logic            [WrIdxW-1:0] wr_cand_idx_i,
     input  logic                         wr_cand_urgent_i,
     input  logic                         wr_cand_old_i,
+    input  logic                         wr_cand_hold_i,
     /* verilator lint_off UNUSEDSIGNAL */  // row hit was used by the select
     input  svr_msch_ent_t                wr_cand_ent_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -38,13 +40,14 @@ module svr_msch_issue
     input  svr_msch_wline_t              wdata_i,
 
     // open rows
-    output logic                         row_upd_valid_o,
-    output logic [  BankW-1:0]           row_upd_bank_o,
-    output logic [   RowW-1:0]           row_upd_row_o,
-    output logic                         row_upd_capped_o,
-    output logic [NumBank-1:0]           row_open_o,
-    output logic [NumBank-1:0][RowW-1:0] row_o,
-    output logic [NumBank-1:0]           row_capped_o,
+    output logic                                  row_upd_valid_o,
+    output logic          [  BankW-1:0]           row_upd_bank_o,
+    output logic          [   RowW-1:0]           row_upd_row_o,
+    output logic                                  row_upd_capped_o,
+    output logic          [NumBank-1:0]           row_open_o,
+    output logic          [NumBank-1:0][RowW-1:0] row_o,
+    output logic          [NumBank-1:0]           row_capped_o,
+    output svr_msch_cap_t [ NumCap-1:0]           cap_o,
 
     // issued beats
     output logic             beat_valid_o,
@@ -104,26 +107,16 @@ module svr_msch_issue
   // picks in between were made without it, so a launch to the capped row is
   // held back in those two cycles. Later picks see the other rows of the
   // bank as hits, and a run goes on only where no other row is eligible.
-  typedef struct packed {
-    logic             valid;
-    logic [BankW-1:0] bank;
-    logic [RowW-1:0]  row;
-  } cap_t;
+  // The queues compare their candidates with the capped rows before the
+  // choice among them.
+  svr_msch_cap_t cap_q;
+  svr_msch_cap_t cap_prev_q;
+  logic          rd_hold;
+  logic          wr_hold;
 
-  cap_t cap_q;
-  cap_t cap_prev_q;
-  logic rd_hold;
-  logic wr_hold;
-
-  function automatic logic capped_row(input cap_t cap, input logic [BankW-1:0] bank,
-                                      input logic [RowW-1:0] row);
-    return cap.valid && cap.bank == bank && cap.row == row;
-  endfunction
-
-  assign rd_hold = capped_row(cap_q, rd_cand_ent_i.bank, rd_cand_ent_i.row)
-      || capped_row(cap_prev_q, rd_cand_ent_i.bank, rd_cand_ent_i.row);
-  assign wr_hold = capped_row(cap_q, wr_cand_ent_i.bank, wr_cand_ent_i.row)
-      || capped_row(cap_prev_q, wr_cand_ent_i.bank, wr_cand_ent_i.row);
+  assign cap_o   = {cap_prev_q, cap_q};
+  assign rd_hold = rd_cand_hold_i;
+  assign wr_hold = wr_cand_hold_i;
 
   // ==========================================================================
   // Launch choice
@@ -206,8 +199,7 @@ module svr_msch_issue
       row_upd_valid_o <= rd_launch_o || wr_launch_o;
       cap_prev_q      <= cap_q;
       cap_q.valid     <= (rd_launch_o || wr_launch_o) && run_at_max;
-      cap_q.bank      <= launch_bank;
-      cap_q.row       <= launch_row;
+      cap_q.place     <= '{bank: launch_bank, row: launch_row};
       if (rd_launch_o || wr_launch_o) begin
         open_q[launch_bank] <= 1'b1;
         row_q[launch_bank]  <= launch_row;

@@ -23,7 +23,11 @@ package svr_msch_pkg;
   localparam int unsigned WrIdxW = $clog2(WrqDepth);
 
   localparam int unsigned RdSize[NumClient] = '{
-      RdqHostMax, RdqMdcNum, RdqAllocNum, RdqTierNum, RdqRpkNum
+      RdqHostMax,
+      RdqMdcNum,
+      RdqAllocNum,
+      RdqTierNum,
+      RdqRpkNum
   };
   localparam int unsigned RdBase[NumClient] = '{
       0,
@@ -33,7 +37,11 @@ package svr_msch_pkg;
       RdqHostMax + RdqMdcNum + RdqAllocNum + RdqTierNum
   };
   localparam int unsigned WrSize[NumClient] = '{
-      WrqHostMax, WrqMdcNum, WrqAllocNum, WrqTierNum, WrqRpkNum
+      WrqHostMax,
+      WrqMdcNum,
+      WrqAllocNum,
+      WrqTierNum,
+      WrqRpkNum
   };
   localparam int unsigned WrBase[NumClient] = '{
       0,
@@ -107,6 +115,30 @@ package svr_msch_pkg;
   localparam int unsigned LvlBgHit = 5;
   localparam int unsigned LvlBg = 6;
 
+  // Bank and row of an entry, and a row whose run reached run_max
+  typedef struct packed {
+    logic [BankW-1:0] bank;
+    logic [RowW-1:0]  row;
+  } svr_msch_place_t;
+
+  typedef struct packed {
+    logic            valid;
+    svr_msch_place_t place;
+  } svr_msch_cap_t;
+
+  // Run-cap holds in force: the last two launches that capped a run
+  localparam int unsigned NumCap = 2;
+
+  function automatic logic capped(input svr_msch_cap_t [NumCap-1:0] cap,
+                                  input svr_msch_place_t place);
+    logic hit;
+    hit = 1'b0;
+    for (int k = 0; k < NumCap; k++) begin
+      hit |= cap[k].valid && cap[k].place == place;
+    end
+    return hit;
+  endfunction
+
   // Responses of merged writes waiting for a cycle without a BRESP
   localparam int unsigned MrespDepth = 4;
 
@@ -149,10 +181,10 @@ package svr_msch_pkg;
     logic [RdIdxW-1:0] idx;
     svr_msch_ent_t     ent;
     svr_msch_meta_t    meta;
-    logic              wait_wr;  // waits for the BRESP of write wr_idx
-    logic              fwd;      // takes its data from write wr_idx
+    logic              wait_wr;   // waits for the BRESP of write wr_idx
+    logic              fwd;       // takes its data from write wr_idx
     logic [WrIdxW-1:0] wr_idx;
-    logic              link;     // second beat of the line whose first beat is link_idx
+    logic              link;      // second beat of the line whose first beat is link_idx
     logic [RdIdxW-1:0] link_idx;
   } svr_msch_rd_cmt_t;
 

@@ -43,10 +43,12 @@ module svr_msch_rdq
     output logic          [NumLevel-1:0][RdqDepth-1:0] level_o,
     input  logic                                       pick_valid_i,
     input  logic          [  RdIdxW-1:0]               pick_idx_i,
+    input  svr_msch_cap_t [  NumCap-1:0]               cap_i,
     output logic                                       cand_valid_o,
     output logic          [  RdIdxW-1:0]               cand_idx_o,
     output logic                                       cand_old_o,
     output logic                                       cand_pair_o,
+    output logic                                       cand_hold_o,
     output svr_msch_ent_t                              cand_ent_o,
     input  logic                                       launch_i,
     output logic                                       waiting_o,
@@ -271,8 +273,9 @@ module svr_msch_rdq
       assign meta_rd_data[c] = '0;
       assign meta_sel_q[c]   = 1'b0;
     end else begin : g_range
-      localparam int unsigned Words = RdSize[c] * MetaW > SmallStoreBits ? ram_words(RdSize[c])
-                                                                           : RdSize[c];
+      localparam int unsigned Words = RdSize[c] * MetaW > SmallStoreBits ? ram_words(
+          RdSize[c]
+      ) : RdSize[c];
       localparam int unsigned AddrW = Words > 1 ? $clog2(Words) : 1;
 
       logic             in_range_rd;
@@ -384,18 +387,16 @@ module svr_msch_rdq
   // ==========================================================================
   // Candidate: second beat, then aged entry, then the select
   // ==========================================================================
-  // Bank and row of every source are read beside the choice among them,
-  // because the launch compares them with the run cap. The other fields
-  // are only registered at launch and follow the choice.
-  typedef struct packed {
-    logic [BankW-1:0] bank;
-    logic [RowW-1:0]  row;
-  } place_t;
-
-  logic                  pair_ok;
-  logic                  old_ok;
-  place_t [RdqDepth-1:0] place;
-  place_t                cand_place;
+  // Bank, row and run-cap hold of every source are read beside the choice
+  // among them, because the launch depends on them. The other fields are
+  // only registered at launch and follow the choice.
+  logic                           pair_ok;
+  logic                           old_ok;
+  svr_msch_place_t [RdqDepth-1:0] place;
+  svr_msch_place_t                cand_place;
+  logic                           pair_hold;
+  logic                           old_hold;
+  logic                           pick_hold;
 
   assign pair_ok = pair_valid_q && elig[pair_idx_q];
   assign old_ok  = old_valid && elig[old_idx] && aged_q[old_idx];
@@ -406,6 +407,10 @@ module svr_msch_rdq
     end
   end
 
+  assign pair_hold = capped(cap_i, place[pair_idx_q]);
+  assign old_hold  = capped(cap_i, place[old_idx]);
+  assign pick_hold = capped(cap_i, place[pick_idx_i]);
+
   always_comb begin
     cand_pair_o = 1'b0;
     cand_old_o  = 1'b0;
@@ -414,15 +419,18 @@ module svr_msch_rdq
       cand_valid_o = 1'b1;
       cand_pair_o  = 1'b1;
       cand_place   = place[pair_idx_q];
+      cand_hold_o  = pair_hold;
     end else if (old_ok) begin
       cand_idx_o   = old_idx;
       cand_valid_o = 1'b1;
       cand_old_o   = 1'b1;
       cand_place   = place[old_idx];
+      cand_hold_o  = old_hold;
     end else begin
       cand_idx_o   = pick_idx_i;
       cand_valid_o = pick_valid_i && elig[pick_idx_i];
       cand_place   = place[pick_idx_i];
+      cand_hold_o  = pick_hold;
     end
   end
 
@@ -447,13 +455,30 @@ module svr_msch_rdq
   // Forwarding pick
   // ==========================================================================
   // Round robin over the entries, because freed entries are taken again
-  // lowest first and a fixed order would starve a high entry.
+  // lowest first and a fixed order would starve a high entry. The grant is
+  // registered in a pick slot, because the search over the queue is too long
+  // to reach the write store in the same cycle. The slot is refilled in the
+  // cycle its read takes its data, and the arbiter leaves the read in the
+  // slot out, so forwarded reads can leave back to back.
   logic [RdqDepth-1:0] fwd_req;
   /* verilator lint_off UNUSEDSIGNAL */  // only the index of the grant is used
   logic [RdqDepth-1:0] fwd_gnt;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                fwd_arb_valid;
+  logic [  RdIdxW-1:0] fwd_arb_idx;
+  logic [RdqDepth-1:0] fwd_slot_vec;
+  logic                fwd_load;
+  logic                fwd_valid_q;
+  logic [  RdIdxW-1:0] fwd_idx_q;
+  logic [  WrIdxW-1:0] fwd_widx_q;
 
-  assign fwd_req = valid_q & fwd_q & ~issued_q;
+  always_comb begin
+    fwd_slot_vec            = '0;
+    fwd_slot_vec[fwd_idx_q] = fwd_valid_q;
+  end
+
+  assign fwd_req  = valid_q & fwd_q & ~issued_q & ~fwd_slot_vec;
+  assign fwd_load = !fwd_valid_q || fwd_take_i;
 
   svr_rr_arb #(
       .N(RdqDepth)
@@ -461,13 +486,27 @@ module svr_msch_rdq
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (fwd_req),
-      .ack_i      (fwd_take_i),
+      .ack_i      (fwd_load),
       .gnt_o      (fwd_gnt),
-      .gnt_idx_o  (fwd_idx_o),
-      .gnt_valid_o(fwd_valid_o)
+      .gnt_idx_o  (fwd_arb_idx),
+      .gnt_valid_o(fwd_arb_valid)
   );
 
-  assign fwd_widx_o      = widx_q[fwd_idx_o];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_valid_q <= 1'b0;
+      fwd_idx_q   <= '0;
+      fwd_widx_q  <= '0;
+    end else if (fwd_load) begin
+      fwd_valid_q <= fwd_arb_valid;
+      fwd_idx_q   <= fwd_arb_idx;
+      fwd_widx_q  <= widx_q[fwd_arb_idx];
+    end
+  end
+
+  assign fwd_valid_o     = fwd_valid_q;
+  assign fwd_idx_o       = fwd_idx_q;
+  assign fwd_widx_o      = fwd_widx_q;
   assign done_blk_o      = blk_q[done_idx_i];
   assign done_blk_widx_o = blk_widx_q[done_idx_i];
 

@@ -23,6 +23,10 @@ module svr_msch_sel
   localparam int unsigned TreeW = $clog2(NumLeaf);
   localparam int unsigned TreeLeaf = 1 << TreeW;
 
+  if (N % GroupSize != 0) begin : g_size_check
+    $error("svr_msch_sel: the entries must fill whole groups");
+  end
+
   typedef struct packed {
     logic              valid;
     logic [LevelW-1:0] level;

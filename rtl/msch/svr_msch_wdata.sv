@@ -20,6 +20,7 @@ module svr_msch_wdata
     input  logic                            cmt_valid_i,
     input  logic                            cmt_merge_i,
     input  logic            [   WrIdxW-1:0] cmt_idx_i,
+    input  logic            [   WrIdxW-1:0] cmt_target_i,
     input  svr_msch_wline_t                 cmt_wline_i,
     input  logic            [NumClient-1:0] merge_rsv_i,
     output logic            [NumClient-1:0] rsv_yield_o,
@@ -31,10 +32,8 @@ module svr_msch_wdata
     output logic              e3_cov_hi_o,
 
     // launch
-    input  logic                         cand_valid_i,
     input  logic                         cand_elig_i,
     input  logic            [WrIdxW-1:0] cand_idx_i,
-    output logic                         cand_ok_o,
     input  logic                         launch_i,
     output logic                         wdata_valid_o,
     output svr_msch_wline_t              wdata_o,
@@ -101,7 +100,7 @@ module svr_msch_wdata
       rd_addr = '0;
       if (c == ClientHost && cmt_valid_i && cmt_merge_i) begin
         ram_use = RamMerge;
-        rd_addr = AddrW'(int'(cmt_idx_i) - int'(WrBase[c]));
+        rd_addr = AddrW'(int'(cmt_target_i) - int'(WrBase[c]));
       end else if (launch_here[c]) begin
         ram_use = RamLaunch;
         rd_addr = AddrW'(int'(cand_idx_i) - int'(WrBase[c]));
@@ -233,7 +232,6 @@ module svr_msch_wdata
     fwd_data_valid_o = 1'b0;
     fwd_data_o       = '0;
     fwd_gnt_o        = 1'b0;
-    cand_ok_o        = 1'b0;
     for (int c = 0; c < NumClient; c++) begin
       if (ram_use_q[c] == RamLaunch) begin
         wdata_valid_o = 1'b1;
@@ -245,9 +243,6 @@ module svr_msch_wdata
       end
       if (fwd_ok[c]) begin
         fwd_gnt_o = 1'b1;
-      end
-      if (cand_here[c] && !merge_rsv_i[c]) begin
-        cand_ok_o = cand_valid_i;
       end
     end
   end

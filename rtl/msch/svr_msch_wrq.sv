@@ -63,11 +63,13 @@ module svr_msch_wrq
     input  logic                                         pick_valid_i,
     input  logic            [  WrIdxW-1:0]               pick_idx_i,
     input  logic                                         pick_urgent_i,
+    input  svr_msch_cap_t   [  NumCap-1:0]               cap_i,
     output logic                                         cand_valid_o,
     output logic            [  WrIdxW-1:0]               cand_idx_o,
     output logic                                         cand_ok_o,
     output logic                                         cand_urgent_o,
     output logic                                         cand_old_o,
+    output logic                                         cand_hold_o,
     output svr_msch_ent_t                                cand_ent_o,
     input  logic                                         launch_i,
     output logic                                         wdata_valid_o,
@@ -305,41 +307,42 @@ module svr_msch_wrq
         end
       end
 
-      // commits, each written only by the lane that owns the entry
+      // Commits, each written only by the lane that owns the entry. A merge
+      // names its target as the write it waits for, and a new entry is the
+      // one taken at acceptance, so the decode does not wait for the merge.
       for (int c = 0; c < NumClient; c++) begin
         for (int i = WrBase[c]; i < WrBase[c] + WrSize[c]; i++) begin
-          if (cmt_i[c].valid && cmt_i[c].idx == WrIdxW'(i)) begin
-            if (cmt_i[c].merge) begin
-              ent_q[i].narrow <= ent_q[i].narrow && cmt_i[c].ent.narrow;
-              ent_q[i].prio   <= cmt_i[c].ent.prio;
-              meta_q[i]       <= cmt_i[c].meta;
-              busy_q[i]       <= 1'b1;
-              // coverage of the halves either write filled alone, until the
-              // merged strobes are known
-              cov_lo_q[i] <= cmt_i[c].cov_lo
-                  || (e3_valid && e3_idx == WrIdxW'(i) ? e3_cov_lo : cov_lo_q[i]);
-              cov_hi_q[i] <= cmt_i[c].cov_hi
-                  || (e3_valid && e3_idx == WrIdxW'(i) ? e3_cov_hi : cov_hi_q[i]);
-            end else begin
-              valid_q[i]   <= 1'b1;
-              issued_q[i]  <= 1'b0;
-              host_q[i]    <= cmt_i[c].host;
-              newest_q[i]  <= 1'b1;
-              waw_q[i]     <= cmt_i[c].wait_wr;
-              waw_idx_q[i] <= cmt_i[c].wait_idx;
-              succ_q[i]    <= 1'b0;
-              urgent_q[i]  <= 1'b0;
-              // only the host lane stores its line after the commit
-              busy_q[i]    <= c == ClientHost;
-              cov_lo_q[i]  <= cmt_i[c].cov_lo;
-              cov_hi_q[i]  <= cmt_i[c].cov_hi;
-              rd_cnt_q[i]  <= cmt_i[c].rd_cnt;
-              age_q[i]     <= '0;
-              old_q[i]     <= 1'b0;
-              aged_q[i]    <= 1'b0;
-              ent_q[i]     <= cmt_i[c].ent;
-              meta_q[i]    <= cmt_i[c].meta;
-            end
+          if (cmt_i[c].valid && cmt_i[c].merge && cmt_i[c].wait_idx == WrIdxW'(i)) begin
+            ent_q[i].narrow <= ent_q[i].narrow && cmt_i[c].ent.narrow;
+            ent_q[i].prio   <= cmt_i[c].ent.prio;
+            meta_q[i]       <= cmt_i[c].meta;
+            busy_q[i]       <= 1'b1;
+            // coverage of the halves either write filled alone, until the
+            // merged strobes are known
+            cov_lo_q[i] <= cmt_i[c].cov_lo
+                || (e3_valid && e3_idx == WrIdxW'(i) ? e3_cov_lo : cov_lo_q[i]);
+            cov_hi_q[i] <= cmt_i[c].cov_hi
+                || (e3_valid && e3_idx == WrIdxW'(i) ? e3_cov_hi : cov_hi_q[i]);
+          end
+          if (cmt_i[c].valid && !cmt_i[c].merge && cmt_i[c].own_idx == WrIdxW'(i)) begin
+            valid_q[i]   <= 1'b1;
+            issued_q[i]  <= 1'b0;
+            host_q[i]    <= cmt_i[c].host;
+            newest_q[i]  <= 1'b1;
+            waw_q[i]     <= cmt_i[c].wait_wr;
+            waw_idx_q[i] <= cmt_i[c].wait_idx;
+            succ_q[i]    <= 1'b0;
+            urgent_q[i]  <= 1'b0;
+            // only the host lane stores its line after the commit
+            busy_q[i]    <= c == ClientHost;
+            cov_lo_q[i]  <= cmt_i[c].cov_lo;
+            cov_hi_q[i]  <= cmt_i[c].cov_hi;
+            rd_cnt_q[i]  <= cmt_i[c].rd_cnt;
+            age_q[i]     <= '0;
+            old_q[i]     <= 1'b0;
+            aged_q[i]    <= 1'b0;
+            ent_q[i]     <= cmt_i[c].ent;
+            meta_q[i]    <= cmt_i[c].meta;
           end
         end
       end
@@ -349,7 +352,7 @@ module svr_msch_wrq
         if (cmt_i[c].valid && !cmt_i[c].merge && cmt_i[c].wait_wr) begin
           newest_q[cmt_i[c].wait_idx]   <= 1'b0;
           succ_q[cmt_i[c].wait_idx]     <= 1'b1;
-          succ_idx_q[cmt_i[c].wait_idx] <= cmt_i[c].idx;
+          succ_idx_q[cmt_i[c].wait_idx] <= cmt_i[c].own_idx;
         end
       end
 
@@ -374,7 +377,7 @@ module svr_msch_wrq
   // The older write of a merge is answered at once: its bytes now travel
   // in the newer entry, which gives the line its BRESP.
   assign mresp_valid_o = cmt_i[ClientHost].valid && cmt_i[ClientHost].merge;
-  assign mresp_meta_o  = meta_q[cmt_i[ClientHost].idx];
+  assign mresp_meta_o  = meta_q[cmt_i[ClientHost].wait_idx];
 
   // ==========================================================================
   // Write data
@@ -388,6 +391,7 @@ module svr_msch_wrq
       .cmt_valid_i     (cmt_i[ClientHost].valid),
       .cmt_merge_i     (cmt_i[ClientHost].merge),
       .cmt_idx_i       (cmt_i[ClientHost].idx),
+      .cmt_target_i    (cmt_i[ClientHost].wait_idx),
       .cmt_wline_i     (cmt_wline_i),
       .merge_rsv_i     (merge_rsv_i),
       .rsv_yield_o     (rsv_yield_o),
@@ -395,10 +399,8 @@ module svr_msch_wrq
       .e3_idx_o        (e3_idx),
       .e3_cov_lo_o     (e3_cov_lo),
       .e3_cov_hi_o     (e3_cov_hi),
-      .cand_valid_i    (cand_valid_o),
       .cand_elig_i     (cand_elig),
       .cand_idx_i      (cand_idx_o),
-      .cand_ok_o       (cand_ok_o),
       .launch_i        (launch_i),
       .wdata_valid_o   (wdata_valid_o),
       .wdata_o         (wdata_o),
@@ -475,17 +477,17 @@ module svr_msch_wrq
   // ==========================================================================
   // Candidate: urgent write, then aged entry, then the select
   // ==========================================================================
-  // Eligibility, bank and row of both sources are read beside the choice,
-  // because the launch depends on them. The other fields follow the choice.
-  typedef struct packed {
-    logic [BankW-1:0] bank;
-    logic [RowW-1:0]  row;
-  } place_t;
-
-  logic                  old_ok;
-  logic                  pick_elig;
-  place_t [WrqDepth-1:0] place;
-  place_t                cand_place;
+  // Eligibility, merge reservation, bank, row and run-cap hold of both
+  // sources are read beside the choice, because the launch depends on them.
+  // The other fields follow the choice.
+  logic                           old_ok;
+  logic                           old_rsv;
+  logic                           old_hold;
+  logic                           pick_elig;
+  logic                           pick_rsv;
+  logic                           pick_hold;
+  svr_msch_place_t [WrqDepth-1:0] place;
+  svr_msch_place_t                cand_place;
 
   always_comb begin
     for (int i = 0; i < WrqDepth; i++) begin
@@ -493,8 +495,22 @@ module svr_msch_wrq
     end
   end
 
+  // A write whose store is held for a merge cannot launch
+  function automatic logic reserved(input logic [WrIdxW-1:0] idx, input logic [NumClient-1:0] rsv);
+    logic hit;
+    hit = 1'b0;
+    for (int c = 0; c < NumClient; c++) begin
+      hit |= rsv[c] && in_range(int'(idx), WrBase[c], WrSize[c]);
+    end
+    return hit;
+  endfunction
+
   assign old_ok    = old_valid && elig[old_idx] && aged_q[old_idx];
+  assign old_rsv   = reserved(old_idx, merge_rsv_i);
+  assign old_hold  = capped(cap_i, place[old_idx]);
   assign pick_elig = elig[pick_idx_i];
+  assign pick_rsv  = reserved(pick_idx_i, merge_rsv_i);
+  assign pick_hold = capped(cap_i, place[pick_idx_i]);
 
   always_comb begin
     cand_urgent_o = 1'b0;
@@ -513,6 +529,8 @@ module svr_msch_wrq
   assign cand_elig    = cand_old_o || pick_elig;
   assign cand_valid_o = cand_old_o || (pick_valid_i && pick_elig);
   assign cand_place   = cand_old_o ? place[old_idx] : place[pick_idx_i];
+  assign cand_ok_o    = cand_old_o ? !old_rsv : pick_valid_i && pick_elig && !pick_rsv;
+  assign cand_hold_o  = cand_old_o ? old_hold : pick_hold;
 
   always_comb begin
     cand_ent_o      = ent_q[cand_idx_o];
