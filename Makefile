@@ -86,10 +86,14 @@ synth:
 	syn/flow.sh svr_imc rtl/svr_imc.f synth
 	syn/flow.sh svr_imc rtl/svr_imc.f timing
 
-# One unit alone, for example make synth-unit UNIT=msch
+# One unit alone, for example make synth-unit UNIT=msch. svr_tier and
+# svr_rpk hold a copy engine, which reads the compressor's and the
+# decompressor's formats.
+SYNTH_UNIT_LISTS = common $(if $(filter tier rpk,$(UNIT)),lcmp ldec move) $(UNIT)
+
 synth-unit:
 	@mkdir -p $(BUILD)/syn-unit
-	@printf -- '-f rtl/svr_common.f\n-f rtl/svr_$(UNIT).f\n' > $(BUILD)/syn-unit/svr_$(UNIT).f
+	@printf -- '-f rtl/svr_%s.f\n' $(SYNTH_UNIT_LISTS) > $(BUILD)/syn-unit/svr_$(UNIT).f
 	FLOW_WORK=$(abspath $(BUILD))/syn-unit syn/flow.sh svr_$(UNIT) $(BUILD)/syn-unit/svr_$(UNIT).f synth
 	FLOW_WORK=$(abspath $(BUILD))/syn-unit syn/flow.sh svr_$(UNIT) $(BUILD)/syn-unit/svr_$(UNIT).f timing
 
