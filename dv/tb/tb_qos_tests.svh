@@ -108,6 +108,8 @@
   localparam int QosIsoOffer     = 108;
   localparam int QosIsoWriteMax  = 16;
   localparam int QosIsoSeed      = 4242;
+  localparam int QosIsoBgRate    = 128;                  // within the unreserved fifth
+  localparam int QosMoveCost     = 160;                  // background tokens of a move
 
   bit              qos_stop = 1'b0;
   longint unsigned qos_window_lines[QosIsoWindows][NumPart];
@@ -209,7 +211,10 @@
     quiesce(400000);
   endtask
 
-  task automatic test_qos_isolation();
+  // Partition 0's background bucket is off (bg_rate 0), so its moves run
+  // unregulated, or holds bg_rate lines per 1,024 cycles out of the fifth of
+  // the bandwidth that no minimum share takes
+  task automatic test_qos_isolation(input int unsigned bg_rate = 0);
     longint unsigned state = seed_of(QosIsoSeed);
     int              p99_idle[NumPart];
     int              p99_stream[NumPart];
@@ -241,6 +246,7 @@
       rate_sum  += int'(qos_iso_rate(part));
     end
     qos_host_token(0, 64, 64);
+    qos_bg_token(0, bg_rate, bg_rate == 0 ? 0 : QosMoveCost);
     qos_hard(0, 1'b0);
     part_limit[0] = QosIsoWriteMax;
     if (limit_sum > NumRdTrk) fail($sformatf("outstanding limits add up to %0d", limit_sum));
@@ -773,7 +779,8 @@
   task automatic run_qos_test(input string name, output bit found);
     found = 1'b1;
     case (name)
-      "tb_qos_isolation": test_qos_isolation();
+      "tb_qos_isolation":    test_qos_isolation();
+      "tb_qos_isolation_bg": test_qos_isolation(QosIsoBgRate);
       "tb_tier_latency":  test_tier_latency();
       "tb_qos_change":    test_qos_change();
       "tb_qos_bg":        test_qos_bg();

@@ -121,70 +121,58 @@ that measured it.
 the netlist at the slow corner before placement, with ideal clocks and
 unbuffered nets, so high-fanout nets make its path delays pessimistic (the
 compressor's worst path there is -1,045 ps, where `make pnr` routed it with
-+617 ps). The following table gives its runs.
++617 ps). It lists the worst setup slack per unit by endpoint, with the
+reset synchronizer's paths left out, because the unbuffered reset net
+(fanout 78,868) shows -485,539 ps until clock tree synthesis builds its
+tree. The following table gives its runs.
 
-| Design | Cells | Area (um2) | Worst setup slack, clock group | Worst path | Measured by |
+| Design | Cells | Area (um2) | Worst setup slack | Worst path | Measured by |
 |---|---|---|---|---|---|
 | bypass and compress in place, before the tiered units | 661,240 | 134,723 | -15,392 ps | read completion into the host port's region-busy count (reworked since) | `make synth` |
-| every unit wired in, before the timing changes of the unit table below | 1,469,714 | 251,759 | -1,690.9 ps (`svr_msch`) | scheduler aged read through the launch into a write's forward count, since reworked | `make synth` |
+| every unit wired in, before the timing rework of the host port and the scheduler | 1,469,714 | 251,759 | -1,690.9 ps (`svr_msch`) | aged read through the launch into a write's forward count (reworked since) | `make synth` |
+| every unit wired in, before this release's timing changes | 1,497,833 | 255,168 | -903.1 ps (`svr_alloc`) | descriptor cache modify slot (`m_match_q`) through the frame take into the frame stack's lost count (registered since) | `make synth` |
 
-The asynchronous group of each run shows the unbuffered reset net (fanout
-42,669 in the first run, 78,868 in the second) at -256,777 ps and
--475,523 ps; the reset tree is built at clock tree synthesis, so that
-figure is no path of the RTL. Per unit, the worst setup slack of the first
-run was -15,392 ps in `svr_hif`, -2,062 ps in `svr_msch`, -1,045 ps in
-`svr_lcmp`, -931 ps in `svr_ldec` and -567 ps in `svr_csr`; `svr_mdc` met
-the clock. `make synth` now also lists the worst setup slack per unit by
-endpoint with the reset synchronizer's paths left out. The second run,
-made with `NUM_CORES=2 SYNTH_HIERARCHICAL=1` in four hours beside the test
-builds, gave the following figures by endpoint unit.
+The last run was made with `NUM_CORES=2 SYNTH_HIERARCHICAL=1` on the tree
+of this release's start. The following table gives its worst setup slack by
+endpoint unit.
 
-| Endpoint unit | Worst setup slack | Path |
+| Endpoint unit | Worst setup slack | Path, and what changed since |
 |---|---|---|
-| `svr_msch` | -1,690.9 ps | aged read through the launch into a write's forward count (reworked since, unit run -296.9 ps) |
-| `svr_alloc` | -1,001.9 ps | descriptor cache modify slot (`m_match_q`) through the frame take into the frame stack's lost count |
-| `svr_tier` | -771.4 ps | descriptor cache modify slot (`m_match_q`) through the ring append into the ring count |
-| `svr_hif` | -641.9 ps | write admission into the write pool's count (reworked since, unit run +55.0 ps) |
-| `svr_ldec` | -333.1 ps | read return register into the assembly buffer's read enable (reworked since, unit run +704.1 ps) |
-| `svr_mdc` | +219.7 ps | operation register into the MSHR tail |
-| `svr_rpk`, `svr_csr`, `svr_lcmp`, `svr_qos` | +289.3 ps to +1,007.7 ps | \- |
+| `svr_alloc` | -903.1 ps | modify slot through the frame take into the frame stack's lost count. The take now leaves the descriptor cache from a register and the pool pops the offered entry a cycle later |
+| `svr_tier` | -812.2 ps | modify slot through the ring append into the ring count. The append is now registered at the ring's input |
+| `svr_msch` | -369.4 ps | write entry valid into the credit count (-192.0 ps write queue, -186.0 ps return, -154.8 ps read queue). Reworked since, unit run +29.8 ps |
+| `svr_hif` | +30.6 ps | descriptor cache buffer valid into the merge buffer's read enable |
+| `svr_rpk`, `svr_mdc`, `svr_csr`, `svr_ldec`, `svr_qos`, `svr_lcmp` | +197.9 ps to +978.3 ps | \- |
 
-The `svr_alloc` and `svr_tier` paths cross from the descriptor cache's
-modify slot into another unit with no register between, which no unit run
-can show.
+No design run was made after this release's timing changes, so the two
+cross-unit paths are not re-measured. No unit run can show them, because
+a unit run takes its inputs at a fixed input delay.
 
 `make synth-unit UNIT=<unit>` runs the same synthesis and timing on one unit
-with ideal inputs. The following table gives the unit runs made since.
+(with the copy engine's lists for `svr_tier` and `svr_rpk`) and its inputs
+at a fixed delay. The following table gives the unit runs.
 
 | Unit | Cells | Worst setup slack | Measured by |
 |---|---|---|---|
 | `svr_lcmp` | 19,459 | +834.2 ps (ready passed through from the descriptor cache to the host port) | `make synth-unit UNIT=lcmp` |
-| `svr_csr`, counter events at the unit inputs | 73,199 | +61.7 ps (beat partition into the 59-bit byte counter) | `make synth-unit UNIT=csr` |
 | `svr_csr`, counter events and clear registered | 72,971 | +296.4 ps (chunk availability into the error count) | `make synth-unit UNIT=csr` |
-| `svr_ldec`, issue stalled by the scheduler's ready | 72,707 | +253.0 ps (scheduler ready through the locate stall chain into the store buffer read forwarding) | `make synth-unit UNIT=ldec` |
 | `svr_ldec`, skid register behind issue, return index registered | 78,058 | +704.1 ps (stage-2 write into the store buffer read forwarding) | `make synth-unit UNIT=ldec` |
-| `svr_mdc`, capacity refusal compared by page | 179,328 | +340.0 ps (engine stage input to the ring append output), +638.1 ps register to register, +693.0 ps from the capacity page input | `make synth-unit UNIT=mdc` |
-| `svr_msch`, launch seen by the E2 hazard check | 326,321 | -1,692.4 ps (aged read through the launch choice and E2 into a write's forward count) | `make synth-unit UNIT=msch` |
+| `svr_mdc`, capacity refusal compared by page | 179,328 | +340.0 ps (engine stage input to the ring append output) | `make synth-unit UNIT=mdc` |
 | `svr_msch`, launch off E2, forward counts registered | 344,980 | -296.9 ps (E2 read lane through the write launch into the read aged-entry FIFO) | `make synth-unit UNIT=msch` |
-| `svr_hif`, before the admission and credit rework | 258,300 | -852.7 ps (partition limit through write admission into the write pool's counts) | `make synth-unit UNIT=hif` |
+| `svr_msch`, forward hold and newest write prepared in E1, aged-FIFO and credit updates precomputed | 345,402 | +29.8 ps (aged-entry slot through the launch and the forward grant into the arbiter pointer) | `make synth-unit UNIT=msch` |
+| `svr_msch` as above with a 96-entry write queue (evaluated, not the released size) | 394,998 | +66.9 ps | `make synth-unit UNIT=msch` |
 | `svr_hif`, admission and credits prepared ahead of the grant | 266,981 | +55.0 ps (write head's class through the dispatch grant into the read list's head) | `make synth-unit UNIT=hif` |
+| `svr_hif`, with this release's fixes of the read fence, credits and merges | \- (area 42,197) | +45.4 ps (region entry through the check stage's range compare into the merge buffer's read enable, one gate driving 17 RAM pins) | `make synth-unit UNIT=hif` |
+| `svr_alloc`, frame take registered, flat | 177,377 | -736.0 ps (bank-select input through the chunk half of a free pointer into the chunk stack's lost count) | `make synth-unit UNIT=alloc` |
+| `svr_tier` with its copy engine, mdc append registered at the ring | 165,858 | -628.5 ps (background-token input through the sweep's pop arbiter into the ring state; -612.5 ps before the change) | `make synth-unit UNIT=tier` |
 
-The unit runs of `svr_ldec`, `svr_mdc`, `svr_msch` and `svr_hif` were made
-with `NUM_CORES=2 SYNTH_HIERARCHICAL=1`. The scheduler's select registers
-the first two eligible entries in stage 1, so the launch path holds no
-search, and the run length is computed beside the launch choice. In its
-second run, the enqueue stage E2 no longer sees the launch of its own
-cycle, forward counts and urgent marks reach the write entries a cycle
-after E2, and bank and row of every candidate source are read beside the
-launch choice. Its setup TNS fell from -7,413,634 ps to -188,001 ps. The
-remaining paths run through the E2 hazard logic of one cycle (the
-newest-write lookup into the merge decision) and through the launch into
-the aged-entry FIFOs. Between the two host-port runs, the host port came to
-register the partition limits, check tracker admission for every partition
-from registered counts, hold the credits of writes in its dispatch pipeline
-in the credit counts, and look up the state of each partition's head
-trackers ahead of the grant. The 64 x 64 age matrix of its frame wait has
-+603.6 ps there.
+The unit runs were made with `NUM_CORES=2 SYNTH_HIERARCHICAL=1`, except the
+flat `svr_alloc` run. The `svr_hif` runs of this release differ by about
+150 ps on unchanged logic from one run to the next, because the buffering of
+the RAM read enable varies. The `svr_tier` run predates the list change of
+`make synth-unit` and was made by `syn/flow.sh` with the same lists. Since
+the `svr_alloc` run, the stack's lost count at a stop is prepared from
+registers beside the push and pop decode.
 
 The design is far past 40,000 cells, so `make pnr` takes it unit by unit at
 full size from one configuration and one constraint file (`syn/config.mk`,
