@@ -426,6 +426,12 @@ Cover point              Case                                         Hit by
                          settle behind a replayed lock
 ``c_forced_look_up``     a sweep look-up is forced                    ``tier_force_lap``
 ``c_force_and_promote``  a forced sweep meets a promotion request     ``tier_force_promote``
+``c_promote_of_forced``  a promotion of a forced partition is         ``tier_force_promote``
+                         dropped
+``c_park_after_lapfail`` a write parks while its partition's last     ``tier_lapfail_fresh``
+                         lap failed
+``c_offer_hidden``       an offer is hidden while another source      ``alloc_random``
+                         waits for its stack
 ``c_demote_start``       the sweep starts a demotion                  ``tier_age_demote``
 ``c_promote_start``      the tiering unit starts a promotion          ``tier_promo_dup``
 ``c_move_withheld``      a move is withheld for a region commit       ``tier_engine_random``,

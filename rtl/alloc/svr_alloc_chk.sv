@@ -38,8 +38,10 @@ module svr_alloc_chk
   // ==========================================================================
   // Reset
   // ==========================================================================
+  // Sampled at the falling edge: flops held in reset from power-up take their
+  // reset value only at the first rising edge in simulation.
   a_reset_quiet :
-  assert property (@(posedge clk_i) !rst_ni |-> !alloc_msch_valid_o && !(|alloc_eng_rsp_valid_o) &&
+  assert property (@(negedge clk_i) !rst_ni |-> !alloc_msch_valid_o && !(|alloc_eng_rsp_valid_o) &&
                    !(|alloc_mdc_frame_valid_o) && !(|eng_alloc_req_ready_o) && !(|free_ready_o) &&
                    !csr_alloc_push_ready_o && !alloc_csr_sync_done_o)
   else $fatal(1, "%m: a_reset_quiet");

@@ -9,8 +9,10 @@ module svr_rst_sync_chk (
     input logic rst_no
 );
 
+  // Sampled at the falling edge: flops held in reset from power-up take their
+  // reset value only at the first rising edge in simulation.
   a_assert_with_input :
-  assert property (@(posedge clk_i) !rst_ni |-> !rst_no);
+  assert property (@(negedge clk_i) !rst_ni |-> !rst_no);
 
   a_release_after_two :
   assert property (@(posedge clk_i) $rose(rst_no) |-> rst_ni && $past(rst_ni));
