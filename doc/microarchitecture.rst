@@ -99,11 +99,11 @@ forever.
 A tiered write at the head of an allowed partition that fits the
 partition's share but not the host total sets a flag for the next cycle.
 While the flag is set, a one-credit write needs the host total to stay
-within 47, which leaves a returned credit for the tiered write to pair
+within 43, which leaves a returned credit for the tiered write to pair
 with. Otherwise one-credit writes of other partitions could take every
-credit as it returns, and the total would never fall to 46. The flag
+credit as it returns, and the total would never fall to 42. The flag
 follows the blocked head, so it clears when that write is granted or
-leaves the head, and one-credit writes keep 47 credits meanwhile.
+leaves the head, and one-credit writes keep 43 credits meanwhile.
 
 Every scheduler entry of a host write returns its credit through
 ``msch_hif_wcredit`` when it is freed at its BRESP or merged into an older

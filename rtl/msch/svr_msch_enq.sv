@@ -312,7 +312,8 @@ module svr_msch_enq
   function automatic logic several(input logic [RdqDepth-1:0] vec);
     logic [TreeN-1:0] any;
     logic [TreeN-1:0] many;
-    any  = TreeN'(vec);
+    any  = '0;
+    any[RdqDepth-1:0] = vec;
     many = '0;
     for (int width = TreeN >> 1; width >= 1; width = width >> 1) begin
       for (int i = 0; i < width; i++) begin

@@ -98,10 +98,12 @@ that measured it.
 | Random 64-byte reads, bypass, 80 cycles downstream | 1.000 lines per cycle, 115 cycles AR to R | at least 0.9 | `make test-tb_throughput` |
 | Random 64-byte reads, compress in place, descriptors cached | 1.000 lines per cycle, 110.9 cycles average AR to R | at least 0.9 | `make test-tb_throughput` |
 | Reads of three partitions while a fourth streams slow writes | 99.3% of their rate with it idle | at least 95% | `make test-tb_wq_share` |
-| Isolation: worst 10,000-cycle window of 15 partitions against their minimum share, partition 0 streaming into a tiered region | 77.9% to 103.6% of the minimum; 6 of 15 miss | at least 95% | `make test-tb_qos_isolation` |
-| Isolation: 99th-percentile read latency rise of those partitions | 38.4% to 121.7% (138 cycles idle, 191 to 306 streaming); 15 of 15 miss | at most 25% | `make test-tb_qos_isolation` |
+| Isolation: worst 10,000-cycle window of 15 partitions against their minimum share, partition 0 streaming into a tiered region with its background bucket off | 76.8% to 104.3% of the minimum; 6 of 15 miss | at least 95% | `make test-tb_qos_isolation` |
+| Isolation: 99th-percentile read latency rise of those partitions | 39.1% to 119.6% (138 cycles idle, 192 to 303 streaming); 15 of 15 miss | at most 25% | `make test-tb_qos_isolation` |
+| Isolation as above with partition 0's background bucket at 128 lines per 1,024 cycles: worst window | 106.5% to 108.0% of the minimum | at least 95% | `make test-tb_qos_isolation_bg` |
+| The same: 99th-percentile read latency rise | 17.4% to 63.8% (162 to 226 cycles streaming); 11 of 15 miss | at most 25% | `make test-tb_qos_isolation_bg` |
 | Compressed-tier read over uncompressed-tier read, descriptor hit, one read at a time | +0 / +1 / +1 cycles maximum (one-beat, two-beat in a chunk, two-beat across chunks) | at most 8 | `make test-tb_tier_latency` |
-| The same under moderate load from a bypass region, mean over the uncompressed mean | +5.4 / +1.7 / +8.5 cycles (maxima +10 / +10 / +12 over that mean) | at most 8 | `make test-tb_tier_latency` |
+| The same under moderate load from a bypass region, mean over the uncompressed mean | +3.4 / +0.5 / +6.7 cycles (maxima +10.2 / +9.2 / +11.2 over that mean) | at most 8 | `make test-tb_tier_latency` |
 | Hard partition at 100 lines per 1,024 cycles | 802 lines in 8 periods | within the rate | `make test-tb_qos_change` |
 | Moves with a background bucket of 40 per 1,024 cycles | one move per 4,012 to 4,216 cycles | one per 4,096 | `make test-tb_qos_bg` |
 | Descriptor updates: one page, 8 pages, 512 random pages, 32 pages of one bank | 1.000, 1.000, 1.000, 0.702 per cycle | 1 per cycle | `make test-mdc_update_rate` |
@@ -164,15 +166,17 @@ at a fixed delay. The following table gives the unit runs.
 | `svr_hif`, admission and credits prepared ahead of the grant | 266,981 | +55.0 ps (write head's class through the dispatch grant into the read list's head) | `make synth-unit UNIT=hif` |
 | `svr_hif`, with this release's fixes of the read fence, credits and merges | \- (area 42,197) | +45.4 ps (region entry through the check stage's range compare into the merge buffer's read enable, one gate driving 17 RAM pins) | `make synth-unit UNIT=hif` |
 | `svr_alloc`, frame take registered, flat | 177,377 | -736.0 ps (bank-select input through the chunk half of a free pointer into the chunk stack's lost count) | `make synth-unit UNIT=alloc` |
-| `svr_tier` with its copy engine, mdc append registered at the ring | 165,858 | -628.5 ps (background-token input through the sweep's pop arbiter into the ring state; -612.5 ps before the change) | `make synth-unit UNIT=tier` |
+| `svr_alloc`, lost count prepared ahead | 215,391 | -386.2 ps (bank-select input through a chunk pointer's half into the chunk pool's counters); -108.2 ps register to register in the frame pool (stack depth into the recount) | `make synth-unit UNIT=alloc` |
+| `svr_tier` with its copy engine, mdc append registered at the ring, flat | 165,858 | -628.5 ps (background-token input through the sweep's pop arbiter into the ring state; -612.5 ps before the change) | `syn/flow.sh` with the lists of `make synth-unit UNIT=tier` |
+| `svr_tier` with its copy engine, this release's final RTL | 146,487 | -702.2 ps (background-token input through the sweep's pop choice into the ring's head count) | `make synth-unit UNIT=tier` |
 
 The unit runs were made with `NUM_CORES=2 SYNTH_HIERARCHICAL=1`, except the
-flat `svr_alloc` run. The `svr_hif` runs of this release differ by about
-150 ps on unchanged logic from one run to the next, because the buffering of
-the RAM read enable varies. The `svr_tier` run predates the list change of
-`make synth-unit` and was made by `syn/flow.sh` with the same lists. Since
-the `svr_alloc` run, the stack's lost count at a stop is prepared from
-registers beside the push and pop decode.
+two flat runs. A unit run puts 555 ps of input delay on every input, so the
+`svr_alloc` and `svr_tier` paths that start at a configuration register or
+at the regulator's token level are shorter in the design, which no design
+run of the final RTL has measured. The `svr_hif` runs of this release
+differ by about 150 ps on unchanged logic from one run to the next, because
+the buffering of the RAM read enable varies.
 
 The design is far past 40,000 cells, so `make pnr` takes it unit by unit at
 full size from one configuration and one constraint file (`syn/config.mk`,
@@ -194,62 +198,66 @@ reason where it is known.
 
 - Top-level tests that fail, listed in `dv/known_failures.txt` and run in
   every `make test`:
-  - `tb_tier_random`: in a lasting frame shortage, a partition's backlog of
-    parked first writes is served past the completion bound (20,000
-    cycles). The failing write parked behind 21 older writes of its
-    partition on 8 pages, and the partition's frames come only from its
-    forced sweep's demotions, which one copy engine serves for every
-    partition. Frames were spread evenly over the partitions in the trace,
-    and promotions no longer take frames while writes of their owner are
-    parked, which moved the first overdue write from cycle 29,696 to
-    75,776. With 32 copy reads in flight and five scheduler write entries
-    per engine the first overdue write comes at cycle 90,112, and with
-    `+no_bound` the longest write takes 21,388 cycles (32,969 before) and 8
-    writes pass the bound (40 before). The cause is not fully isolated.
+  - `tb_tier_random`: writes stay open past the completion bound (20,000
+    cycles) in a lasting frame shortage and repack backlog. First writes
+    parked for a frame are served oldest first within their partition,
+    while the partition's frames come only from its forced sweep's
+    demotions, and most overdue writes wait for repacks of their pages,
+    which one repack engine serves for every partition. With `+no_bound`
+    the longest write takes 21,388 cycles and 8 writes pass the bound
+    (32,969 cycles and 40 writes with 8 copy reads in flight and 3 write
+    entries per engine), every write completes OKAY and the walk passes.
+    The cause of the frame-wait part is not fully isolated.
   - `tb_gap_tier_mix`: writes to compressed pages wait for repacks past
     the completion bound. The one repack engine runs without a break while
-    4 to 7 pages of each of the four partitions wait. Pages of a partition
-    are repacked in circular page order. With 32 copy reads in flight and
-    five scheduler write entries per engine (host share 44) a repack takes
-    about 545 cycles, against 580 to 760 with 8 reads and 3 entries, and
-    the longest write with `+no_bound` fell from 42,653 to 29,937 cycles
-    (119 to 30 writes over the bound); every write completes OKAY and the
-    scoreboard and the final walk pass. The copy is now bound by the write
-    entries of the lane. With a host share of 40 and 6 and 8 entries for
-    the engines, `tb_tier_random` passes (longest write 17,502 cycles) and
-    this test leaves 22 writes over the bound (longest 26,404), but
-    `tb_qos_isolation` loses more. More scheduler write entries or a second
-    repack engine are the next step.
-  - `tb_qos_isolation`: the 99th-percentile read latency of every one of
-    the 15 partitions rises by 38.4% to 121.7% while partition 0 streams,
-    against 25%, and the worst window of 6 partitions falls to 77.9% to
-    94.6% of their share, against 95%. With 8 copy reads in flight and 3
-    write entries per engine, 14 latency figures missed (23.9% to 71.0%)
-    and every window share held. Partition 0 has no background bucket in
-    this test, so its moves run as fast as the engines allow, and they
-    moved 1,662 background lines against 1,005. Before the engines were
-    enlarged, the scheduler added no queueing there. The
-    victims' reads wait ahead of it, in the descriptor cache, whose issue
-    stage alternates engine and internal operations with host operations
-    one for one, so partition 0's copy reads, locks and commits take every
-    other slot in bursts; its NACKed writes also retry at in-share priority.
-  - `tb_tier_latency`: one read at a time, compressed-tier reads add at
-    most +0 / +1 / +1 cycles. Under moderate load from a bypass region the
-    chunk-crossing read averages 8.5 cycles over the uncompressed read
-    against 8, after two attempts; the scheduler issues the two beats in
-    consecutive cycles, and the excess is the bank-conflict delay of the
-    second chunk's bank. Under load the test holds the means to 8, because
-    single reads of both tiers spread by up to 10 cycles.
+    4 to 7 pages of each of the four partitions wait, and a repack takes
+    about 545 cycles, most of them in a copy bound by the five scheduler
+    write entries of its lane. With `+no_bound` the longest write takes
+    29,937 cycles and 30 writes pass the bound (42,653 cycles and 119
+    writes before the engines were enlarged); every write completes OKAY
+    and the scoreboard and the final walk pass. With a host share of 40
+    and 6 and 8 write entries for the engines, `tb_tier_random` passed
+    (longest write 17,502 cycles) and this test left 22 writes over the
+    bound (longest 26,404), while isolation lost more, so that split is not
+    taken. More write entries for the engines (a 96-entry write queue meets
+    timing in the scheduler's unit run, but needs a 7-bit AXI write ID) or a
+    second repack engine are the next step.
+  - `tb_qos_isolation`: partition 0's background bucket is off in this
+    test, so its moves run unregulated and as fast as the copy engines
+    allow (1,604 background lines in the measurement, 1,005 with the
+    smaller engines). The worst window of 6 of the 15 partitions falls to
+    76.8% to 93.3% of their share against 95%, and the 99th-percentile read
+    latency of all 15 rises by 39.1% to 119.6% against 25%. Before the
+    engines were enlarged every share held and 14 latency figures missed
+    (23.9% to 71.0%). The victims' reads wait in the descriptor cache, whose
+    issue stage alternates engine and internal operations with host
+    operations one for one, and copy reads share the scheduler's host read
+    entries.
+  - `tb_qos_isolation_bg`: the same case with partition 0's background
+    bucket at 128 lines per 1,024 cycles, within the fifth of the bandwidth
+    that no minimum share takes. Every partition keeps at least 106.5% of
+    its share in every window, but the 99th-percentile read latency of 11
+    of the 15 partitions rises by 25.4% to 63.8%, more for the partitions
+    with larger shares. The cause is not isolated.
 - The specification bounds neither the waits of a forced lap or of a held
   page nor the end of reservation rebalancing, and no status shows that
   rebalancing or the copy engines are idle; tests wait on memory-port
   silence instead.
+- A lap ends a frame wait with SLVERR only if no first write of the
+  partition parked while it ran. While new writes of a partition keep
+  parking during every lap, the older parked writes are never refused and
+  wait for a frame. An exact rule would mark each parked write with the
+  start of the first lap after it. A write that parks behind a claimed
+  frame offer, and a repack that became a promotion without a frame, count
+  as new parkings, a case the specification leaves open.
+- A pending demotion is skipped whenever its owner's background bucket
+  falls below the cost of a move, also for the few cycles after the repack
+  engine took that partition's tokens, and the page then waits for the
+  next lap.
 - A write whose repack became a promotion without a frame waits by
   retrying: each retry starts a repack that aborts again, taking
-  descriptor-cache slots until the forced sweep frees a frame. The "lap
-  freed nothing" signal that ends such a wait with SLVERR looks only at
-  growth frames (use below quota less headroom). No unit test of the
-  descriptor cache covers this frame wait; `tb_tier_r34` does.
+  descriptor-cache slots until the forced sweep frees a frame. No unit test
+  of the descriptor cache covers this frame wait; `tb_tier_r34` does.
 - While a region commit holds a tiered region, the sweep passes that
   region's ring entries back onto the ring in order; a ring that holds only
   such entries keeps cycling them, with the ring traffic that causes, until
@@ -266,6 +274,15 @@ reason where it is known.
   collected. The cover point `c_force_and_promote` (a promotion request in
   the cycle of a forced sweep) is hit by the unit test `tier_force_promote`
   only, and no top-level test reaches it.
+- Every test runs from one random initial state, because the simulator's
+  seed is not set. With other seeds the reset checks of the sweep, the
+  allocator and the reset synchronizer failed at the first clock edge,
+  before the flops held in reset from power-up took their reset values;
+  they now sample at the falling edge, and `tb_regs` passes with seeds 1
+  to 12. The other tests were not run with other simulator seeds.
+- In about 32 directed top-level tests `+seed` changes nothing that the
+  test prints, and `tb_tier_latency` and most of `tb_qos_isolation` use
+  fixed seeds of their own, so runs over many seeds add little there.
 - `make pnr` was not run in this release. The previous release's results
   stand in the table above and its failures stand: `svr_lcmp` misses hold at
   the fast corner by 2.9 ps, `svr_ldec` stopped in clock tree synthesis (its
@@ -274,20 +291,28 @@ reason where it is known.
   The gate-level test of the synthesized netlist is not run.
 - Read latency in a bypass region is 115 cycles at 80 cycles downstream,
   against about 95 in the plan's budget. The throughput target is met.
-- Unit sizes: `svr_hif` synthesizes to 266,981 cells in the unit flow
-  (238,315 in the design run of the table above). The hazard table's 384
-  42-bit comparators still dominate, with about a third of the cells;
-  comparing a short line signature there, with the full line in RAM, is
-  not done.
-  `svr_msch` synthesizes to 344,980 cells in the unit flow, of which about
-  20,000 read bank and row of every candidate source beside the launch
-  choice. Neither unit is shrunk to what its storage explains.
-- Setup timing misses at 2,222 ps: `svr_msch` by 296.9 ps in its unit run
-  (the newest-write lookup of E2 into the merge decision, and the launch
-  into the aged-entry FIFOs), and in the design run the descriptor cache's
-  modify slot reaches the allocator's frame stack (-1,001.9 ps) and the
-  sweep ring's count (-771.4 ps) with no register between the units. The
-  design run was not repeated after this release's timing changes.
+- Unit sizes: `svr_hif` synthesizes to 266,981 cells in the unit flow.
+  The hazard table's 384 42-bit comparators still dominate, with about a
+  third of the cells; comparing a short line signature there, with the
+  full line in RAM, is not done. `svr_msch` synthesizes to 345,402 cells,
+  of which about 20,000 read bank and row of every candidate source beside
+  the launch choice. Neither unit is shrunk to what its storage explains.
+- Setup timing at 2,222 ps: the design run of this release's start missed
+  in `svr_alloc` (-903.1 ps) and `svr_tier` (-812.2 ps) on paths from the
+  descriptor cache's modify slot, which are now registered at one end, and
+  in `svr_msch` (-369.4 ps), which now meets timing in its unit run
+  (+29.8 ps). No design run was made after these changes. The unit run of
+  `svr_alloc` misses by 386.2 ps from the bank-select input and by 108.2 ps
+  register to register (the frame stack's depth into the recount), and
+  that of `svr_tier` with its copy engine by 702.2 ps from the
+  background-token input through the sweep's pop choice into the ring's
+  head count. Both runs take their inputs at 555 ps, so a design run is
+  needed to judge the input paths; the sweep could register the token
+  level at its input, which is not done. The scheduler's
+  and the host port's margins (+29.8 ps and +45.4 ps) come from synthesis
+  before placement. The allocator's free ready reaches the descriptor
+  cache's free FIFO through a three-way arbiter with no register at either
+  unit's edge.
 - The decompressor's flop-to-macro write paths still meet the macros'
   later clock pins after clock tree synthesis and will need hold buffers
   unless the macro clocks are balanced with the flops; its write
@@ -301,29 +326,39 @@ reason where it is known.
   surplus own entry of the requested half that the rebalancer has not moved
   out yet; no directed test aims at that case, which only the assertion
   `a_surplus_take` guards.
+- A frame offer is hidden for a cycle after a take of its partition, and
+  while another source waits for its stack, so a first write that meets a
+  hidden offer is refused for a frame and forces its partition's sweep, as
+  it is when an offer drops for a refresh.
 - First writes parked for a frame are ordered within their partition only.
   A partition that grows from the shared list can take a freed shared frame
   ahead of an older parked write of another partition. A turn order across
   such partitions was built and passed its unit and top-level tests, but
   did not change the failure of `tb_tier_random`, so it is not in this
-  release.
+  release. A parked write that is not the oldest of its partition ignores
+  the MSHR wake and retries on its 1,024-cycle timer.
 - The capacity refusal of a repack names one page per partition. A
   capacity abort of another page of the partition replaces it, and any
   commit of the partition clears it, after which the refused page's next
   write asks for a repack again.
 - The scheduler gives up a host-write merge when a higher lane of the same
-  cycle holds the same line, and an urgent mark reaches its write a cycle
-  after E2.
-- Files over the style's size of about 600 lines of logic (lines that are
-  neither blank nor comment): `svr_mdc.sv` (725, most of them the port maps
-  of its five stages) and `svr_alloc_pool.sv` (669) are not split;
-  `svr_imc.sv` (677) is the top level's wiring.
+  cycle holds the same line. A forwarded read reads the write store two
+  cycles after its commit.
+- While a tiered write waits for two host write credits, one-credit writes
+  of other partitions are held to 43 of the 44 credits.
+- `svr_imc.sv` has 686 lines of logic, over the style's size of about 600;
+  it is the top level's wiring.
 - Descriptor updates to 32 pages of one bank run at 0.702 per cycle, limited
   by the one-port bank once the update buffer is full.
 - Copy engines hold five scheduler write entries each and 32 copy reads in
-  flight. At an 80-cycle downstream latency a move that writes more than
-  about 10 beats is bound by its write entries, and a promotion takes about
-  1,200 cycles in the engine's own test.
+  flight, and the host keeps 44 of the 64 write entries (`PART_WQ` resets
+  to 44), while the write-drain threshold `MSCH_WQ` HIGH still resets to
+  48, so a drain needs writes of other clients too. At an 80-cycle
+  downstream latency a move that writes more than about 10 beats is bound
+  by its write entries, and a promotion takes about 1,200 cycles in the
+  engine's own test. Engine writes issue at background priority, when aged
+  or in a drain or with no read waiting. A move's bucket is charged only at
+  its start, so the faster engines are not paced within a move.
 - The allocator charges stack traffic of the shared lists to partition 0 in
   `CNT_0_BG_LINES`; its error queue holds four reports per pool and drops a
   fifth (the stack still stops and counts its entries lost); every quota or
@@ -342,23 +377,14 @@ reason where it is known.
   storage.
 - Two mutants are waived in `dv/mutants/mutants.tsv`, each equivalent by
   reasoning and not proved by eqy. Four rows left the table because their
-  lines are gone after this release's changes.
-- `make model` was rerun on a loaded machine and the full models of page
-  moves and of the descriptor pipeline gave no verdict within the
-  target's 300-second time-out, nor in a run of 30 minutes (4.87 million
-  and 1.22 million states explored);
-  the copies without the DR-2 fix and without the drain guard still find
+  lines are gone after earlier changes.
+- `make model` was not run in this release. In the previous one, on a
+  loaded machine, the full models of page moves and of the descriptor
+  pipeline gave no verdict within the target's 300-second time-out, nor in
+  a run of 30 minutes (4.87 million and 1.22 million states explored); the
+  copies without the DR-2 fix and without the drain guard still found
   their counterexamples. The state counts in the results table are from
   the last run that finished, on the same model files. The message model
-  leaves out hotness, multi-chunk layouts, host-write errors and region
-  changes (`doc/protocol_models.rst`).
-- `make ci` with coverage and the proofs was run once, with `JOBS=3` on
-  this 8-core machine while other builds loaded it to an average of 22 to
-  28 runnable processes. It passed in 69 minutes 54 seconds (225 passed,
-  0 failed, 4 known failures, 109 of 109 cover points hit, 38 mutants
-  killed or waived) and used 86 minutes of processor time. Its half-hour
-  aim on the idle machine (about 20 minutes estimated with `JOBS=8`) and
-  the 2-core time (45 to 60 minutes estimated) were not measured. The
-  run was not made on a clean clone. The compiler cache starts empty in a
-  clean clone, and because CI makes no plain test build, a mutant build
-  reuses only the files that an earlier mutant of its unit compiled.
+  leaves out hotness, multi-chunk layouts, host-write errors, region
+  changes and this release's lap rule (`doc/protocol_models.rst`).
+CI_LINE
