@@ -146,39 +146,40 @@ point that was hit is reported, so that its line can be removed.
 2.5 Results
 -----------
 
-``make ci JOBS=3`` ran the coverage stage on every test of ``make test``, on
-their fixed seeds, on the design as released. 225 passed and four failed,
-each listed in ``dv/known_failures.txt`` (``tb_tier_random``,
-``tb_gap_tier_mix``, ``tb_qos_isolation``, ``tb_tier_latency``), and the data
-of those four is counted. The following table gives the figures. Verilator
-places no point on a continuous assignment, so the line and branch figures
-cover procedural code only. The top module ``svr_imc`` has no procedural
-code and so no point.
+``make ci`` ran the coverage stage on every test of ``make test``, on
+their fixed seeds, on the design as released, on a clean clone. 242 passed
+and four failed, each listed in ``dv/known_failures.txt``
+(``tb_tier_random``, ``tb_gap_tier_mix``, ``tb_qos_isolation``,
+``tb_qos_isolation_bg``), and the data of those four is counted. The
+following table gives the figures. Verilator places no point on a
+continuous assignment, so the line and branch figures cover procedural code
+only. The top module ``svr_imc`` has no procedural code and so no point.
 
 =======  ==================  =====  =====================  =====  ========
 Unit     Lines hit / total   %      Branches hit / total   %      Excluded
 =======  ==================  =====  =====================  =====  ========
-alloc    655 / 659           99.4   204 / 214              95.3   103
+alloc    720 / 728           98.9   228 / 238              95.8   129
 common   58 / 58             100.0  38 / 38                100.0  91
 csr      432 / 434           99.5   113 / 118              95.8   0
-hif      933 / 935           99.8   345 / 346              99.7   151
+hif      951 / 952           99.9   346 / 346              100.0  151
 lcmp     106 / 106           100.0  18 / 18                100.0  0
 ldec     349 / 349           100.0  105 / 106              99.1   23
-mdc      1,411 / 1,425       99.0   430 / 432              99.5   44
-move     529 / 534           99.1   191 / 192              99.5   17
-msch     883 / 883           100.0  251 / 252              99.6   9
+mdc      1,429 / 1,437       99.4   434 / 436              99.5   63
+move     536 / 541           99.1   191 / 192              99.5   24
+msch     939 / 939           100.0  257 / 258              99.6   9
 qos      30 / 30             100.0  20 / 20                100.0  28
 rpk      47 / 48             97.9   25 / 26                96.2   3
-tier     427 / 431           99.1   173 / 174              99.4   16
-all      5,860 / 5,892       99.5   1,913 / 1,936          98.8   485
+tier     441 / 445           99.1   181 / 182              99.5   24
+all      6,038 / 6,067       99.5   1,956 / 1,978          98.9   545
 =======  ==================  =====  =====================  =====  ========
 
 Every unit is above 90% of its lines and branches. In an earlier run, the
 unit tests alone (``make coverage-unit``) reached 99.3% of lines and 98.4%
 of branches, so the top-level tests add little code that the unit tests
-miss. All 109 cover points were hit. ``c_force_and_promote`` is hit only by
-the unit test ``tier_force_promote``, which raises a promotion request in
-the cycle that forces a partition's sweep.
+miss. All 113 cover points were hit. ``c_force_and_promote`` is hit only by
+the unit tests ``tier_force_promote`` and ``tier_engine_force_promote``,
+which raise a promotion request in the cycle that forces a partition's
+sweep.
 
 3 Features and Tests
 ====================

@@ -126,7 +126,8 @@ def shuf(items, count, seed):
 def draw(args):
     rows = read_table()
     used = {(row["file"], row["old"]) for row in rows}
-    next_id = len(rows) + 1
+    # rows whose line is gone leave the table, so ids continue after the largest
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     found = candidates(args.unit)
     new_rows = []
     for kind, count in (("control", args.control), ("data", args.data)):

@@ -116,8 +116,8 @@ that measured it.
 | Hazard ordering of the host port | proved unbounded (abc pdr) at 2 read and 2 write trackers, in 552 s of process time; planted faults fail | \- | `make formal` (in `make ci`) |
 | Allocator ownership and conservation | bounded proof passes at depth 15 (one frame pool, 2 partitions, 2-entry lines); planted fault fails | \- | `make formal` (in `make ci`) |
 | Regulator minimum grant | proved unbounded (abc pdr) at 3 partitions: a work-conserving partition with tokens and a ready request waits at most 2 dispatch slots; planted faults fail | \- | `make formal` (in `make ci`) |
-| Mutants | 38 rows run: 36 killed, 2 waived as equivalent (M17, M41), none survived | survivors tested or waived, at most 2 waived | `make mutants` |
-| Coverage of every test, procedural code | 99.5% of lines, 98.8% of branches, every unit above 90%; 109 of 109 cover points hit | 90% of lines and branches in every unit, every cover point | `make coverage` (in `make ci`) |
+| Mutants | 37 rows run: 35 killed, 2 waived as equivalent (M17, M41), none survived | survivors tested or waived, at most 2 waived | `make mutants` |
+| Coverage of every test, procedural code | 99.5% of lines, 98.9% of branches, every unit above 90%; 113 of 113 cover points hit | 90% of lines and branches in every unit, every cover point | `make coverage` (in `make ci`) |
 
 `make synth` synthesizes the whole design with the flow's Yosys and times
 the netlist at the slow corner before placement, with ideal clocks and
@@ -272,8 +272,8 @@ reason where it is known.
 - Verilator puts no coverage point on a continuous assignment, so the line
   and branch figures cover procedural code only, and toggle coverage is not
   collected. The cover point `c_force_and_promote` (a promotion request in
-  the cycle of a forced sweep) is hit by the unit test `tier_force_promote`
-  only, and no top-level test reaches it.
+  the cycle of a forced sweep) is hit by the unit tests `tier_force_promote`
+  and `tier_engine_force_promote` only, and no top-level test reaches it.
 - Every test runs from one random initial state, because the simulator's
   seed is not set. With other seeds the reset checks of the sweep, the
   allocator and the reset synchronizer failed at the first clock edge,
@@ -376,7 +376,7 @@ reason where it is known.
   software laid out, because the specification gives no way to charge such
   storage.
 - Two mutants are waived in `dv/mutants/mutants.tsv`, each equivalent by
-  reasoning and not proved by eqy. Four rows left the table because their
+  reasoning and not proved by eqy. Five rows left the table because their
   lines are gone after earlier changes.
 - `make model` was not run in this release. In the previous one, on a
   loaded machine, the full models of page moves and of the descriptor
@@ -387,4 +387,14 @@ reason where it is known.
   the last run that finished, on the same model files. The message model
   leaves out hotness, multi-chunk layouts, host-write errors, region
   changes and this release's lap rule (`doc/protocol_models.rst`).
-CI_LINE
+- `make ci` met its half-hour aim on this 8-core machine: a run on a clean
+  clone with an empty HOME and `CI=true`, with the machine otherwise idle,
+  took 12 minutes 7 seconds (lint 0:30, coverage 6:56, elab 0:54 and
+  formal 6:35 beside it, mutants 4:06) and about 79 minutes of processor
+  time, with 242 passed, 0 failed, 4 known failures, 113 of 113 cover
+  points hit and 38 mutant rows run (one of them, M11, has since left the
+  table because its line is gone). A 2-core machine was not measured;
+  from the processor time it should take about 45 minutes. The compiler
+  cache starts empty in a clean clone, and because CI makes no plain test
+  build, a mutant build reuses only the files that an earlier mutant of
+  its unit compiled.
