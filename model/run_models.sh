@@ -11,6 +11,10 @@ limit=${MODEL_LIMIT:-300}
 here=$(cd "$(dirname "$0")" && pwd)
 status=0
 
+# rumur comes from Debian when missing
+if ! command -v "$rumur" >/dev/null && [ "$rumur" = rumur ] && command -v apt-get >/dev/null; then
+  apt-get update && apt-get install -y rumur
+fi
 if ! command -v "$rumur" >/dev/null; then
   echo "MODEL FAILED: $rumur not found (apt-get install rumur)"
   exit 1
