@@ -74,8 +74,8 @@ clean:
 # ci: the README's test command
 # ----------------------------------------------------------------------------
 # The coverage run is the test stage of CI, so the plain test build is not
-# made there. Elaboration and the proofs run beside it, and the mutants
-# follow, because they read its verdicts.
+# made there. Elaboration, the proofs and the protocol models run beside
+# it, and the mutants follow, because they read its verdicts.
 ci:
 	@CI_LOGS=$(BUILD)/ci JOBS=$(JOBS) bash scripts/ci.sh
 

@@ -4,9 +4,9 @@
 
 RUMUR        ?= rumur
 MODEL_CC     ?= gcc
-MODEL_LIMIT  ?= 300
+MODEL_LIMIT  ?= 900
 
-# make model runs outside CI: both models, then each with one fix removed,
+# make model runs both models, then each with one fix removed,
 # which must fail with its counterexample
 model:
 	@RUMUR=$(RUMUR) MODEL_CC=$(MODEL_CC) MODEL_LIMIT=$(MODEL_LIMIT) \

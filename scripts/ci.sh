@@ -45,16 +45,18 @@ ci_begin=$(date +%s)
 stage lint
 show lint
 
-# The coverage run gives the test verdicts, and the mutants read them
+# The coverage run gives the test verdicts, and the mutants read them.
+# Elaboration, the proofs and the protocol models run beside it.
 pids=()
 stage coverage &
 pids+=($!)
-( stage elab; stage formal ) &
+( stage elab; stage formal; stage model ) &
 pids+=($!)
 wait "${pids[@]}"
 show coverage
 show elab
 show formal
+show model
 
 stage mutants
 show mutants
@@ -65,7 +67,7 @@ show mutants
 status=0
 echo "==== stages"
 printf '%-10s %-6s %9s %11s\n' stage result time cpu
-for name in lint coverage elab formal mutants; do
+for name in lint coverage elab formal model mutants; do
   read -r code real cpu < "$logs/$name.result" || { code=1; real=0; cpu=0; }
   [[ "$code" -eq 0 ]] && result=PASS || { result=FAIL; status=1; }
   printf '%-10s %-6s %9s %11s\n' "$name" "$result" "$(minutes "$real")" "$(minutes "$cpu")"
