@@ -384,12 +384,11 @@ reason where it is known.
   release's lap rule (`doc/protocol_models.rst`).
 - `make ci` met its half-hour aim on this 8-core machine: a run on a clean
   clone with an empty HOME and `CI=true`, with the machine otherwise idle,
-  took 12 minutes 7 seconds (lint 0:30, coverage 6:56, elab 0:54 and
-  formal 6:35 beside it, mutants 4:06) and about 79 minutes of processor
-  time, with 242 passed, 0 failed, 4 known failures, 113 of 113 cover
-  points hit and 38 mutant rows run (one of them, M11, has since left the
-  table because its line is gone). A 2-core machine was not measured;
-  from the processor time it should take about 45 minutes. The compiler
-  cache starts empty in a clean clone, and because CI makes no plain test
-  build, a mutant build reuses only the files that an earlier mutant of
-  its unit compiled.
+  took 17 minutes 13 seconds (lint 0:24, coverage 8:07, elab 0:55, formal
+  7:57 and model 4:08 beside it, mutants 3:46) and about 91 minutes of
+  processor time, with 242 passed, 0 failed, 4 known failures, 113 of 113
+  cover points hit and 37 mutants killed or waived. A 2-core machine was
+  not measured; from the processor time it should take about 50 minutes.
+  The compiler cache starts empty in a clean clone, and because CI makes
+  no plain test build, a mutant build reuses only the files that an
+  earlier mutant of its unit compiled.
