@@ -47,3 +47,21 @@ foreach corner $::env(CORNERS) {
       -digits 1 >> $paths
   }
 }
+
+# Reset release: recovery (max) and removal (min) at the asynchronous reset
+# pins, and how many such pins were timed
+set reset_pins [all_registers -async_pins]
+append_line $summary "reset pins [llength $reset_pins]"
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    set worst ""
+    foreach path [find_timing_paths -path_delay $delay -scenes $corner -to $reset_pins] {
+      set slack [get_property $path slack]
+      if {$worst eq "" || $slack < $worst} { set worst $slack }
+    }
+    append_line $summary "reset $corner $delay $worst"
+    append_line $paths "reset $corner $delay"
+    report_checks -path_delay $delay -scenes $corner -to $reset_pins -fields {fanout} \
+      -digits 1 >> $paths
+  }
+}

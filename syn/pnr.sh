@@ -107,5 +107,21 @@ for unit in "${units[@]}"; do
       fi
     done
   done
+
+  # Reset release: recovery and removal at every asynchronous reset pin
+  pins=$(sed -n 's/^reset pins \([0-9]*\)$/\1/p' "$reports/6_corners.rpt" 2>/dev/null)
+  for corner in WC BC; do
+    for check in recovery removal; do
+      [[ $check == recovery ]] && delay=max || delay=min
+      slack=$(sed -n "s/^reset $corner $delay \(-\?[0-9.]*\)$/\1/p" "$reports/6_corners.rpt" 2>/dev/null)
+      if [[ -z $pins || $pins == 0 || -z $slack ]]; then
+        result "$top" "$check-$corner" FAIL "no reset paths found"
+      elif awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
+        result "$top" "$check-$corner" FAIL "$slack ps, $pins pins"
+      else
+        result "$top" "$check-$corner" PASS "$slack ps, $pins pins"
+      fi
+    done
+  done
 done
 exit $fail

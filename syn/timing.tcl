@@ -13,14 +13,20 @@ report_tns -digits 1
 # ============================================================================
 # Worst setup slack per unit
 # ============================================================================
-# Paths from the reset synchronizer are left out here, because its net is
-# unbuffered before clock tree synthesis and reaches every flop of the design.
+# The reset synchronizer's output is unbuffered before clock tree synthesis
+# and reaches every flop of the design, so its paths are listed on their own
+# line and kept out of the per-unit table. The unit runs of make pnr time the
+# buffered release against each unit's reset input.
 set rst_flops [get_cells -quiet u_rst_sync*]
 if {[llength $rst_flops] > 0} {
-  set_false_path -from $rst_flops
+  foreach path [find_timing_paths -path_delay max -from $rst_flops] {
+    puts [format "reset release worst slack (ps, unbuffered): %.1f" [get_property $path slack]]
+  }
 }
 set unit_worst [dict create]
 foreach path [find_timing_paths -path_delay max -group_path_count 100000 -endpoint_path_count 1] {
+  set start [get_full_name [get_property $path startpoint]]
+  if {[string match "u_rst_sync*" $start]} { continue }
   set endpoint [get_full_name [get_property $path endpoint]]
   # Units inside the host-path and tiering subsystems are named one level down
   set levels [split $endpoint "/."]
@@ -29,7 +35,6 @@ foreach path [find_timing_paths -path_delay max -group_path_count 100000 -endpoi
   if {![string match "u_*" $unit]} { set unit "(top)" }
   set slack [get_property $path slack]
   if {![dict exists $unit_worst $unit] || $slack < [lindex [dict get $unit_worst $unit] 0]} {
-    set start [get_full_name [get_property $path startpoint]]
     dict set unit_worst $unit [list $slack $start $endpoint]
   }
 }

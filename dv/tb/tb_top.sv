@@ -296,5 +296,8 @@ module tb_top;
 `include "tb_cov_tests.svh"
 `include "tb_corner_tests.svh"
 `include "tb_stress_tests.svh"
+`include "tb_quiesce_tests.svh"
+`include "tb_erraddr_tests.svh"
+`include "tb_port_tests.svh"
 
 endmodule
