@@ -184,7 +184,9 @@ the same way. The new entry is then committed, and the held requests proceed
 with the new entry. A held partial write whose old line was read under the
 old entry reads it again under the new one, or is written with its own
 strobes when the new entry is bypass. A held request whose page is outside
-the new entry completes with DECERR. No data is converted: a region switched
+the new entry completes with DECERR. Lines of a write burst sent downstream
+before the hold are performed, and when its held lines complete with
+DECERR, so does its BRESP. No data is converted: a region switched
 from compress in place to bypass exposes the stored encodings, and a region
 switched to compress in place reads its descriptors from DRAM as they are.
 
@@ -213,7 +215,7 @@ of the beat's line.
 5.3 Writes
 ----------
 
-WREADY is asserted only for data whose AW has been accepted. A beat's
+WREADY is asserted only for data whose burst has been admitted (section 6.3). A beat's
 strobes select the bytes it writes, and unselected bytes of the line keep
 their values. A beat with strobes not all set, including every narrow beat,
 is a partial write. In a compress-in-place region a partial write first
@@ -313,18 +315,23 @@ Descriptor flush under traffic                 every descriptor dirty when the w
                                                is written; later updates may stay dirty
 Page clear under traffic                       undefined for requests to that page in flight;
                                                software quiesces the page first
-Trackers of one partition at its maximum       AR or AW is held (it is one channel, so every
-                                               partition waits); the host keeps each partition's
-                                               outstanding lines within its maximum
+Trackers of one partition at its maximum       the next requests of that channel wait in its
+                                               input buffer and AR or AW is held behind them (it
+                                               is one channel, so every partition waits)
 =============================================  ===================================================
+
+A request is admitted when its line is granted a tracker. Each address
+channel takes up to three requests into its input buffer ahead of
+admission. While they wait for trackers, AR (or AW) is held. Trackers stop
+exactly at a partition's maximum and at the point where the free trackers
+are all reserved for other partitions, also when the minimums add up to
+more than the trackers, so the memory port sees at most the maximum of a
+partition's lines. W beats are taken only for bursts that hold a tracker.
 
 A write burst keeps the tracker of its first line until the handshake of
 its B response, so a host that holds BREADY low keeps that tracker in use.
 A partition that issues write bursts of more than one beat must therefore
-have a write-tracker maximum of at least 2. Admission stops exactly at a
-partition's maximum and at the point where the free trackers are all
-reserved for other partitions, also when the minimums add up to more than
-the trackers.
+have a write-tracker maximum of at least 2.
 
 6.4 Completion bound
 --------------------
@@ -374,7 +381,8 @@ narrow line                  5         compress-in-place classes 1 to 4 (bytes 0
 ===========================  ========  ==========================================================
 
 A compress-in-place line of class 0 has no data access. RREADY and BREADY
-are always high. Read IDs name read-queue entries (0 to 207), and the
+are low in reset and in the first cycle after its release, and high from
+then on. Read IDs name read-queue entries (0 to 207), and the
 following table lists the write IDs.
 
 =========  ========================================================  ======================
@@ -392,7 +400,9 @@ be answered in the order of their AW handshakes, as AXI4 requires for one
 ID. A write is issued only after the B of every older write to its line,
 whatever the ID of either, so two writes to one line are never outstanding
 on the memory port together. A read of an address with a queued write may
-be answered from the queue without a DRAM access. No read or other write
+be answered from the queue without a DRAM access. A host write may merge
+into a queued host write of the same line. The merged write is one
+transfer, full size when either write was. No read or other write
 reaches a line while a destination write to it is unanswered, because a
 move commits or aborts only after all of its destination writes have been
 answered (section 12.4).
@@ -436,8 +446,10 @@ Reserved burst, bad WRAP, size, 4 KiB     SLVERR                                
 Downstream SLVERR on a host line read     SLVERR on that line, zero data             1
 Downstream SLVERR on a host line write    host already answered; page poisoned       2
                                           (compress in place, tiered); logged
-Downstream SLVERR on a descriptor fetch   SLVERR on every request waiting for it;    3
-                                          nothing installed
+Downstream SLVERR on a descriptor fetch   SLVERR on every request queued on the      3
+                                          fetch; nothing installed. A request
+                                          refused meanwhile is retried and starts
+                                          a new fetch
 Downstream SLVERR on a write-back         descriptor kept in the cache, pinned,      4
                                           never refetched
 Access to a poisoned page                 SLVERR, no change                          5

@@ -451,3 +451,29 @@ count.
 ``BG_LINES`` takes exactly the charges that the regulator's background bucket
 takes (section 12.5 of the interface specification lists the sources), in
 both directions, so it can drop when a move ends with a refund.
+
+11.12 Layout configuration
+--------------------------
+
+The layout configuration (the ``SVR_LAYOUT`` define), which ``make pnr``
+lays out and ``make gate`` tests, keeps every register offset and field
+width of this section and has fewer partitions, regions and trackers.
+Software may use only the resources in the following table. The registers
+of other region entries and partitions are undefined, and software must not
+commit another entry or name another list or stack.
+
+==========================  ===================================  ===================================
+Resource                    Full configuration                   Layout configuration
+==========================  ===================================  ===================================
+Region entries              0 to 15                              0 to 3
+Partitions                  0 to 15                              0 and 1
+Shared free list            16                                   2
+Free-list stacks            frame 0 to 16, chunk                 frame 0 to 2, chunk
+                            17 + 2·list + half                   3 + 2·list + half (``POOL_SEL`` 0
+                                                                 to 8)
+``TIER_IDLE``               SWEEP 15:0, FORCE 31:16,             SWEEP 1:0, FORCE 3:2, bits 31:4
+                            reset 0xFFFFFFFF                     read zero, reset 0x0000000F
+``PART_RD_TRK`` MAX reset   128                                  16
+``PART_WR_TRK`` MAX reset   64                                   16
+``PART_WQ`` reset           48                                   16
+==========================  ===================================  ===================================
