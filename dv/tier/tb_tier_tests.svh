@@ -1801,6 +1801,116 @@ task automatic t_clear_low();
 endtask
 
 // ==========================================================================
+// Unforced sweep at rest when nothing it finds can be freed
+// ==========================================================================
+// The sweep of p must come to rest within RestLimit cycles and then stay
+// idle with no look-up and no command of p, until a change wakes it.
+localparam int RestLimit = 30000;
+localparam int RestWatch = 5000;
+
+task automatic wait_rest(input int p, input string what);
+  int n = 0;
+  while (!(sweep_idle[p] && tier_idle())) begin
+    step();
+    if (++n > RestLimit) fail($sformatf("%s: sweep of %0d not at rest", what, p));
+  end
+endtask
+
+task automatic check_rest(input int p, input string what);
+  int a;
+  int c;
+  wait_rest(p, what);
+  a = ages[p];
+  c = count_cmds(p, -1);
+  for (int i = 0; i < RestWatch; i++) begin
+    step();
+    if (!sweep_idle[p]) fail($sformatf("%s: sweep of %0d left its rest", what, p));
+  end
+  if (ages[p] != a || count_cmds(p, -1) != c)
+    fail($sformatf("%s: %0d look-ups and %0d commands of %0d at rest", what, ages[p] - a,
+                   count_cmds(p, -1) - c, p));
+endtask
+
+// A change of p must bring at least one look-up of p before it rests again
+task automatic check_wake(input int p, input string what);
+  int a = ages[p];
+  check_rest(p, what);
+  if (ages[p] == a) fail($sformatf("%s: sweep of %0d did not wake", what, p));
+endtask
+
+task automatic set_class(input int r, input int pg, input int cls);
+  longint k = key(RegionW'(r), PageIdxW'(pg));
+  svr_desc_t d = get_desc(k);
+  for (int i = 0; i < PageLines; i++) d.cls[i] = 4'(cls);
+  desc_m[k] = d;
+endtask
+
+task automatic t_sweep_rest();
+  int c;
+
+  // six incompressible pages above the high watermark
+  set_marks(0, 4, 2);
+  for (int i = 0; i < 6; i++) add_page(0, 0, 800 + i, 0, 2);
+  wait_apps();
+  check_rest(0, "incompressible pages");
+  if (used[0] != 6) fail($sformatf("%0d frames of partition 0, expected 6", used[0]));
+
+  // quota and watermark writes wake it
+  csr_part[0].chunk_quota = 27'd4096;
+  check_wake(0, "chunk quota raised");
+  csr_part[0].frame_rsv = 24'd1;
+  check_wake(0, "frame reservation raised");
+  csr_part[0].frame_high = 24'd5;
+  check_wake(0, "high watermark moved");
+
+  // a new page takes a frame and is demoted, the others stay
+  add_page(0, 0, 806, 0, 1);
+  wait_apps();
+  check_wake(0, "new page");
+  if (count_cmds(0, 806) != 1 || get_desc(key(2'd0, PageIdxW'(806))).tier)
+    fail("new page not demoted");
+  if (used[0] != 6) fail($sformatf("%0d frames of partition 0 after the new page", used[0]));
+
+  // a frame freed from the partition wakes it
+  free_frame(0);
+  check_wake(0, "frame freed");
+
+  // eight class-2 pages, chunks for two demotions of three chunks each
+  chunk_budget = 6;
+  set_marks(1, 4, 2);
+  for (int i = 0; i < 8; i++) begin
+    add_page(1, 1, 820 + i, 0, 1);
+    set_class(1, 820 + i, 2);
+  end
+  wait_apps();
+  check_rest(1, "no chunks");
+  c = 0;
+  foreach (dones_seen[i])
+  if (dones_seen[i].pg.part == 1 && dones_seen[i].status == MvCommitted) c++;
+  if (c != 2 || used[1] != 6)
+    fail($sformatf("%0d demotions of partition 1 committed, %0d frames", c, used[1]));
+
+  // a raised chunk quota lets two more through
+  chunk_budget = 6;
+  csr_part[1].chunk_quota = 27'd40;
+  check_wake(1, "chunk quota raised");
+  if (used[1] != 4) fail($sformatf("%0d frames of partition 1 after the raise", used[1]));
+  chunk_budget = 1 << 20;
+  csr_part[1].chunk_rsv = 27'd8;
+  check_wake(1, "chunk reservation raised");
+  if (used[1] != 2) fail($sformatf("%0d frames of partition 1 after the second raise", used[1]));
+
+  // frames that the ring no longer names, as after a lost ring line
+  set_marks(2, 4, 2);
+  used[2] = 6;
+  check_rest(2, "frames with no ring entry");
+  set_marks(2, 4, 1);
+  check_rest(2, "low watermark moved");
+
+  drain();
+endtask
+
+// ==========================================================================
 // Test processes
 // ==========================================================================
 // Every test runs from a process of its own, because Verilator inlines the
@@ -1849,3 +1959,4 @@ end
 `SVR_TIER_TEST("tier_sweep_laps",      t_sweep_laps())
 `SVR_TIER_TEST("tier_sweep_low",       t_sweep_low())
 `SVR_TIER_TEST("tier_clear_low",       t_clear_low())
+`SVR_TIER_TEST("tier_sweep_rest",      t_sweep_rest())
