@@ -1819,6 +1819,7 @@ endtask
 task automatic check_rest(input int p, input string what);
   int a;
   int c;
+  step(10);
   wait_rest(p, what);
   a = ages[p];
   c = count_cmds(p, -1);
@@ -1834,8 +1835,12 @@ endtask
 // A change of p must bring at least one look-up of p before it rests again
 task automatic check_wake(input int p, input string what);
   int a = ages[p];
+  int n = 0;
+  while (ages[p] == a) begin
+    step();
+    if (++n > RestLimit) fail($sformatf("%s: sweep of %0d did not wake", what, p));
+  end
   check_rest(p, what);
-  if (ages[p] == a) fail($sformatf("%s: sweep of %0d did not wake", what, p));
 endtask
 
 task automatic set_class(input int r, input int pg, input int cls);
