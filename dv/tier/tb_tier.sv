@@ -964,7 +964,8 @@ module tb_tier;
       sweep_busy_ref[p] = (dut.u_sweep.state_q != SweepIdle && dut.u_sweep.part_q == PartW'(p)) ||
                           (dut.u_sweep.dem_q != DemIdle && dut.u_sweep.dem_pg_q.part == PartW'(p)) ||
                           (dut.u_sweep.keep_valid_q && dut.u_sweep.keep_q.part == PartW'(p)) ||
-                          dut.u_sweep.force_q[p] || dut.u_sweep.above_q[p];
+                          dut.u_sweep.force_q[p] ||
+                          (dut.u_sweep.above_q[p] && !dut.u_sweep.rest_q[p]);
       force_busy_ref[p] = dut.u_sweep.force_q[p] || dut.u_sweep.lap_active_q[p];
     end
     eng_busy_ref = dut.run_valid_q || dut.cmd_valid_q || dut.u_promo.valid_q != '0;

@@ -168,6 +168,17 @@ module svr_tier
   logic [NumPart-1:0] sweep_forced;
   logic [NumPart-1:0] sweep_idle;
   logic [NumPart-1:0] force_idle;
+  logic [NumPart-1:0] rearm;
+
+  svr_tier_rearm u_rearm (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .csr_part_i         (csr_tier_part_i),
+      .alloc_used_frames_i(alloc_used_frames_i),
+      .mdc_append_valid_i (mdc_tier_append_valid_i),
+      .mdc_append_part_i  (mdc_tier_append_i.part),
+      .rearm_o            (rearm)
+  );
 
   svr_tier_sweep u_sweep (
       .clk_i                  (clk_i),
@@ -182,6 +193,7 @@ module svr_tier
       .alloc_mdc_frame_valid_i(alloc_mdc_frame_valid_i),
       .mdc_tier_force_i       (mdc_tier_force_i),
       .mdc_tier_park_i        (mdc_tier_park_i),
+      .rearm_i                (rearm),
       .forced_o               (sweep_forced),
       .tier_mdc_lapfail_o     (tier_mdc_lapfail_o),
       .lap_start_o            (tier_hif_lap_start_o),

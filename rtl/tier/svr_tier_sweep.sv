@@ -18,6 +18,7 @@ module svr_tier_sweep
     input  logic           [  NumPart-1:0]                alloc_mdc_frame_valid_i,
     input  logic           [  NumPart-1:0]                mdc_tier_force_i,
     input  logic           [  NumPart-1:0]                mdc_tier_park_i,
+    input  logic           [  NumPart-1:0]                rearm_i,
     output logic           [  NumPart-1:0]                forced_o,
     output logic           [  NumPart-1:0]                tier_mdc_lapfail_o,
     output logic           [  NumPart-1:0]                lap_start_o,
@@ -72,6 +73,9 @@ module svr_tier_sweep
   logic [NumPart-1:0] lap_skip_q;
   logic [NumPart-1:0] lap_late_q;
   logic [NumPart-1:0][RingCntW-1:0] lap_left_q;
+  logic [NumPart-1:0] water_lap_q;
+  logic [NumPart-1:0] water_moved_q;
+  logic [NumPart-1:0] rest_q;
   logic [NumPart-1:0] lap_hold;
   logic [NumPart-1:0] lap_end;
   logic [NumPart-1:0] need;
@@ -81,14 +85,15 @@ module svr_tier_sweep
   logic [NumPart-1:0][2:0] held;
 
   // Above the high watermark, the sweep pops only while the frames it has
-  // not yet seen freed stay above the low watermark
-  assign need   = above_q | force_q;
-  assign wanted = (above_q & room_q) | force_q;
+  // not yet seen freed stay above the low watermark, and only within a lap
+  assign need   = (above_q & ~rest_q) | force_q;
+  assign wanted = (above_q & room_q & water_lap_q) | force_q;
 
-  // A forced lap pops no further than its count, so that it can end, and
-  // nothing is popped in the cycle the lap takes its count
+  // A lap pops no further than its count, so that it can end, and nothing
+  // is popped in the cycle a forced lap takes its count
   for (genvar p = 0; p < NumPart; p++) begin : g_elig
-    assign lap_hold[p] = lap_active_q[p] ? lap_left_q[p] == '0 : force_q[p];
+    assign lap_hold[p] = lap_active_q[p] ? lap_left_q[p] == '0 :
+                                           force_q[p] || (water_lap_q[p] && lap_left_q[p] == '0);
     assign eligible[p] = wanted[p] && ring_pop_ready_i[p] && bg_ready_i[p] && !lap_hold[p];
   end
 
@@ -189,6 +194,7 @@ module svr_tier_sweep
   logic dem_yield;
   logic dem_withdraw;
   logic dem_skip;
+  logic dem_hold_skip;
   logic ent_lost;
   logic ent_held;
   logic pass;
@@ -334,6 +340,7 @@ module svr_tier_sweep
   assign dem_yield = dem_short && act_dem;
   assign dem_withdraw = dem_held || dem_yield;
   assign dem_skip = (dem_q == DemPend && dem_withdraw) || (dem_q == DemMove && dem_cancel_i);
+  assign dem_hold_skip = (dem_q == DemPend && dem_held) || (dem_q == DemMove && dem_cancel_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -472,6 +479,12 @@ module svr_tier_sweep
     logic begin_lap;
     logic lap_start_q;
     logic lap_fail_q;
+    logic kept_now;
+    logic hold_now;
+    logic moved_now;
+    logic water_open;
+    logic water_start;
+    logic water_end;
 
     assign look_here = state_q != SweepIdle && part_q == PartW'(p);
     assign keep_here = keep_valid_q && keep_q.part == PartW'(p);
@@ -509,16 +522,34 @@ module svr_tier_sweep
     // lap that clears lapfail before the parked writes see it.
     assign raise = mdc_tier_force_i[p] && (mdc_tier_park_i[p] || !(lapfail_q[p] || fail));
 
+    // An unforced lap that freed no frame, kept no page, passed no entry of
+    // a held region and saw no change of p puts the sweep of p to rest. A
+    // demotion given back to another demotion does not count, because two
+    // partitions short of tokens could hand their demotions to each other
+    // for ever.
+    assign kept_now    = rsp_fire && mdc_eng_rsp_i.status == EngKeep && part_q == PartW'(p);
+    assign hold_now    = (pass && part_q == PartW'(p)) ||
+                         (dem_hold_skip && dem_pg_q.part == PartW'(p));
+    assign moved_now   = freed_now || kept_now || hold_now || rearm_i[p];
+    assign water_open  = water_lap_q[p] && above_q[p] && !force_q[p] && !lap_active_q[p];
+    assign water_start = above_q[p] && !force_q[p] && !lap_active_q[p] && !water_lap_q[p] &&
+                         !rest_q[p];
+    assign water_end   = water_open && !outstanding[p] &&
+                         (lap_left_q[p] == '0 || ring_count_i[p] == '0);
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        above_q[p]      <= 1'b0;
-        force_q[p]      <= 1'b0;
-        lap_active_q[p] <= 1'b0;
-        lap_freed_q[p]  <= 1'b0;
-        lap_left_q[p]   <= '0;
-        lap_skip_q[p]   <= 1'b0;
-        lap_late_q[p]   <= 1'b0;
-        lapfail_q[p]    <= 1'b0;
+        above_q[p]       <= 1'b0;
+        force_q[p]       <= 1'b0;
+        lap_active_q[p]  <= 1'b0;
+        lap_freed_q[p]   <= 1'b0;
+        lap_left_q[p]    <= '0;
+        lap_skip_q[p]    <= 1'b0;
+        lap_late_q[p]    <= 1'b0;
+        lapfail_q[p]     <= 1'b0;
+        water_lap_q[p]   <= 1'b0;
+        water_moved_q[p] <= 1'b0;
+        rest_q[p]        <= 1'b0;
       end else begin
         if (alloc_used_frames_i[p] > FrameCntW'(csr_part_i[p].frame_high)) begin
           above_q[p] <= 1'b1;
@@ -554,9 +585,28 @@ module svr_tier_sweep
           if (mdc_tier_park_i[p]) begin
             lap_late_q[p] <= 1'b1;
           end
-          if (pop_sel[p] && lap_left_q[p] != '0) begin
-            lap_left_q[p] <= lap_left_q[p] - 1'b1;
-          end
+        end
+
+        // Unforced laps share the count of forced ones, which close them
+        if (water_start) begin
+          water_lap_q[p]   <= 1'b1;
+          water_moved_q[p] <= rearm_i[p];
+          lap_left_q[p]    <= ring_count_i[p] + RingCntW'(held[p]);
+        end else if (!water_open || water_end) begin
+          water_lap_q[p] <= 1'b0;
+        end else if (moved_now) begin
+          water_moved_q[p] <= 1'b1;
+        end
+
+        if (rearm_i[p]) begin
+          rest_q[p] <= 1'b0;
+        end else if (water_end && !water_moved_q[p] && !moved_now) begin
+          rest_q[p] <= 1'b1;
+        end
+
+        if (pop_sel[p] && lap_left_q[p] != '0 &&
+            ((lap_active_q[p] && !lap_end[p]) || (water_open && !water_end))) begin
+          lap_left_q[p] <= lap_left_q[p] - 1'b1;
         end
 
         if (alloc_tier_freed_i[p] || alloc_mdc_frame_valid_i[p] || start) begin

@@ -1,0 +1,67 @@
+// ============================================================================
+// svr_tier_sweep_chk.sv : assertions for svr_tier_sweep
+// ============================================================================
+
+/* verilator lint_off SYNCASYNCNET */  // assertions sample the reset
+module svr_tier_sweep_chk
+  import svr_pkg::*;
+  import svr_tier_pkg::*;
+(
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic [NumPart-1:0]               force_q,
+    input logic [NumPart-1:0]               lap_active_q,
+    input logic [NumPart-1:0]               water_lap_q,
+    input logic [NumPart-1:0]               rest_q,
+    input logic [NumPart-1:0][RingCntW-1:0] lap_left_q,
+    input logic [NumPart-1:0]               pop_sel,
+    input logic [NumPart-1:0]               outstanding,
+    input logic [NumPart-1:0]               rearm_i,
+    input logic [NumPart-1:0]               sweep_idle_o
+);
+
+  // ==========================================================================
+  // Unforced laps and rest
+  // ==========================================================================
+  // One kind of lap at a time, and no pop beyond the count of either
+  a_lap_kinds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (water_lap_q & lap_active_q) == '0)
+  else $fatal(1, "%m: a_lap_kinds");
+
+  for (genvar p = 0; p < NumPart; p++) begin : g_part
+    a_lap_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop_sel[p] && (water_lap_q[p] || lap_active_q[p]) |-> lap_left_q[p] != '0)
+    else $fatal(1, "%m: a_lap_count");
+
+    // A resting sweep pops nothing and reads idle unless it is forced
+    a_rest_no_pop :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rest_q[p] && !force_q[p] |-> !pop_sel[p] && !water_lap_q[p])
+    else $fatal(1, "%m: a_rest_no_pop");
+
+    a_rest_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rest_q[p] && !force_q[p] && !outstanding[p] |-> sweep_idle_o[p])
+    else $fatal(1, "%m: a_rest_idle");
+
+    a_rest_wake :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rearm_i[p] |=> !rest_q[p])
+    else $fatal(1, "%m: a_rest_wake");
+  end
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  c_rest :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rest_q != '0);
+
+  c_rest_wake :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (rest_q & rearm_i) != '0);
+
+  c_rest_forced :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (rest_q & force_q) != '0);
+
+endmodule
+
+bind svr_tier_sweep svr_tier_sweep_chk u_tier_sweep_chk (.*);
