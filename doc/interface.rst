@@ -816,7 +816,8 @@ in bits 24:0, the region entry in bits 28:25 and a valid bit in bit 31. A
 page is appended when it takes a frame (or is promoted) and its ring bit is
 clear, and the ring bit is set in the same descriptor update. The sweep of
 a partition runs while its frames in use exceed ``PART_FRAME_HIGH`` until
-they fall to ``PART_FRAME_LOW``, or while it is forced (section 12.3). A
+they fall to ``PART_FRAME_LOW``, unless it rests as given below, or while
+it is forced (section 12.3). A
 frame whose free the sweep has started (a demotion handed to the engine, a
 committed demotion or an all-zero page) counts as freed at once, although
 ``CNT_p_FRAMES`` counts it until the allocator has pushed it, and a
@@ -843,6 +844,34 @@ low watermark after at most 16 look-ups of each page (a page of hotness 15
 is aged in 15 laps and demoted at the 16th look-up), unless pages are
 skipped as too large (``make test-tier_sweep_laps``). A frame quota above the ring size is refused (section 11.6), so a
 ring never overflows.
+
+The unforced sweep of a partition runs in laps. Each lap looks up the
+entries that the ring and the sweep hold when it begins, a lap over an empty
+ring ends at once, and a lap has the duration bound of a forced lap given
+below. A lap puts the sweep to rest when it freed no frame, kept no page (a
+look-up that decremented the hotness, found the page locked by a move or
+failed to fetch the descriptor), passed over no entry of a held region,
+gave no demotion back for a hold and saw no change of the partition. A
+demotion that was skipped, aborted or given way to another demotion
+(section 12.5) frees nothing. A resting sweep looks up no page and starts
+no demotion, and its ``TIER_IDLE`` bit reads idle. Any of the following
+changes of the partition ends the rest, and a change during a lap makes
+another lap follow it:
+
+* its frames in use change (a frame is taken or freed),
+* a page that takes a frame is appended to its ring,
+* a register write changes its ``PART_FRAME_HIGH``, ``PART_FRAME_LOW``,
+  ``PART_FRAME_QUOTA``, ``PART_FRAME_RSV``, ``PART_CHUNK_QUOTA`` or
+  ``PART_CHUNK_RSV``.
+
+With no host traffic and no such write, the sweep of a partition therefore
+rests at the end of the lap that follows its last lap that freed a frame,
+kept a page or saw a change. This holds also when its remaining pages
+cannot be demoted, or when no ring entry names them after a ring access
+error (code 11), so the wait of section 11.3 ends. A page that host writes
+made compressible while the sweep rests is looked up after the next change.
+Forced laps (section 12.3) run whether the sweep rests or not (``make
+test-tier_sweep_rest``).
 
 A forced lap of a partition begins by counting the entries of its ring plus
 its entries still in the sweep, and it looks up exactly that many entries

@@ -123,7 +123,9 @@ IDLE       3:2         RPK          Bit 2 + *k*: repack engine *k* is idle with 
                                     deferred free of a move pending, and every repack
                                     queue is empty
 TIER_IDLE  15:0        SWEEP        Bit *p*: the sweep of partition *p* is not
-                                    running and has no look-up or demotion in flight
+                                    running, or rests after a lap that freed nothing
+                                    (section 12.6), and has no look-up or demotion
+                                    in flight
 TIER_IDLE  31:16       FORCE        Bit 16 + *p*: no forced lap of partition *p* is
                                     pending
 =========  ==========  ===========  ==================================================

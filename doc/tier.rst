@@ -21,8 +21,9 @@ Module                  Contents
                         fill and spill choice, error reports
 ``svr_tier_ring_buf``   head and tail buffer RAMs, popped entry
 ``svr_tier_ring_req``   fill and spill request to ``svr_msch``
-``svr_tier_sweep``      watermarks, force and laps, look-up, append again,
+``svr_tier_sweep``      watermarks, force and laps, rest, look-up, append again,
                         demotion requests
+``svr_tier_rearm``      change pulses that wake a resting sweep
 ``svr_tier_promo``      promotion queue
 ``svr_tier_arb2``       two-way alternating valid/ready mux
 ``svr_tier_pkg``        ring entry, sizes, sweep states
@@ -40,7 +41,7 @@ Port                                Dir  Type                                 Us
 ``csr_tier_region_i``               in   ``svr_region_t [NumRegion]``         descriptor base, tiered check
 ``csr_tier_region_hold_i``          in   ``logic [NumRegion]``                region under a commit, see section 8
 ``csr_tier_pool_i``                 in   ``svr_pool_cfg_t``                   not used (moves size from descriptors)
-``csr_tier_part_i``                 in   ``svr_part_pool_t [NumPart]``        ring base and size, watermarks
+``csr_tier_part_i``                 in   ``svr_part_pool_t [NumPart]``        ring base and size, watermarks, quotas
 ``alloc_used_frames_i``             in   ``logic [NumPart][FrameCntW]``       frames charged to each partition
 ``alloc_tier_held_frames_i``        in   ``logic [NumPart][FrameCntW]``       frames charged less frees taken
 ``alloc_tier_mdc_freed_i``          in   ``logic [NumPart]``                  pulse, a frame free of svr_mdc taken
@@ -204,9 +205,10 @@ back is logged, but its entries come back as the DRAM content.
 --------------
 
 The sweep of p is wanted while ``alloc_used_frames_i[p]`` is above
-``frame_high``, until it is at or below ``frame_low``, or while p is forced
-(section 5). An unforced partition is popped only while it has room, that
-is while its held frames less its pending frees are above ``frame_low``.
+``frame_high``, until it is at or below ``frame_low``, unless it rests
+(section 4.2), or while p is forced (section 5). An unforced partition is
+popped only within a lap and only while it has room, that is while its held
+frames less its pending frees are above ``frame_low``.
 The held count of svr_alloc leaves out a frame from the second cycle after
 its free was taken, and the sweep counts the pending frees that the held
 count does not show yet, as listed in the following table.
@@ -229,7 +231,7 @@ room, so clears during the last demotion leave p at ``frame_low``.
 
 A round-robin choice is made among partitions that are wanted,
 have an entry to pop, have background tokens and are not holding at the end
-of a forced lap. The choice is registered, and the pop in the next cycle
+of a lap. The choice is registered, and the pop in the next cycle
 takes it only if that partition is still eligible, so the pop and the ring
 counts that it updates start from flops.
 
@@ -286,6 +288,31 @@ MvBusy with ``done_short``   the engine found the bucket short of the move's sta
 other                        appended again behind every entry of the current lap, so the page
                              is tried again in the next lap
 ===========================  ===================================================================
+
+An unforced sweep also runs in laps, so that a page that is skipped or
+aborted in every lap is not tried for ever. Such a lap begins in the cycle
+after p is wanted with no lap open, takes its count as a forced lap does
+and shares its counter, and ends under the same condition. A forced lap
+closes it. A lap that ends having freed no frame, answered no look-up
+EngKeep, passed no entry of a held region, given back no demotion for a
+hold and seen no wake pulse puts the sweep of p to rest. Otherwise the next
+lap begins in the following cycle. A resting sweep is not wanted, so p is
+not popped and ``tier_csr_sweep_idle_o[p]`` rises once its work in the
+sweep has ended. A forced lap runs as usual while p rests.
+
+``svr_tier_rearm`` pulses ``rearm[p]`` one cycle after a change of
+``alloc_used_frames_i[p]``, of one of the six fields ``frame_quota``,
+``frame_rsv``, ``chunk_quota``, ``chunk_rsv``, ``frame_high`` and
+``frame_low`` of p, or after an append of p from ``svr_mdc``. The pulse
+ends the rest, and it marks an open lap so that another follows. The
+append is watched besides the frame count because the entry reaches the
+ring some cycles after its frame was taken, and a lap that took its count
+in between would miss it.
+
+A demotion that gave way to another demotion for want of tokens does not
+keep the sweep awake, because two partitions short of tokens could
+otherwise hand their demotions to each other without end. Its page stays in
+the ring and is looked up in the next lap after a wake.
 
 5 Forced Sweep and Laps
 =======================
@@ -440,8 +467,9 @@ cycle, and is high in reset. They are given in the following table.
 ============================  ===================================================================
 Output                        High while
 ============================  ===================================================================
-``tier_csr_sweep_idle_o[p]``  p is neither above its high watermark nor forced, and no look-up,
-                              entry to append again or demotion of p is in the sweep
+``tier_csr_sweep_idle_o[p]``  p is not forced, its watermarks do not want its sweep or it rests,
+                              and no look-up, entry to append again or demotion of p is in the
+                              sweep
 ``tier_csr_force_idle_o[p]``  p is not forced and no lap of p is open
 ``tier_csr_eng_idle_o``       no move runs in the engine, the command register is empty and the
                               promotion queue holds no entry, dead or live
@@ -531,6 +559,12 @@ Test                            Checks
 ``tier_sweep_laps``             24 pages of hotness 15 swept from above the high watermark to
                                 the low one, each page looked up at most 16 times and demoted
                                 at its 16th look-up
+``tier_sweep_rest``             the sweep rests within 30,000 cycles, with no look-up or command
+                                in the next 5,000, over six incompressible pages, over eight
+                                class-2 pages of which two find chunks, and over frames with no
+                                ring entry; quota, reservation and watermark changes, a new
+                                page (which is demoted) and a freed frame each wake it for at
+                                least one look-up
 ``tier_dem_wait``               a demotion without tokens waits 5,000 cycles with its lap open,
                                 then runs without a second look-up; it gives way in the next
                                 cycle to a demotion of another partition, whose lap then fails
