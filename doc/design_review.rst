@@ -60,10 +60,12 @@ top-level test named here fails, the README's known issues say so.
        re-picks it forever.
      - High
      - A compressed layout must fit seven chunks with two slots, otherwise
-       repack becomes promotion and demotion is skipped.
+       repack becomes promotion and demotion is skipped. An unforced sweep
+       rests after a lap that freed nothing until the partition's frames,
+       watermarks, quotas or reservations change.
      - ``move_skip`` (demotion over seven chunks), ``move_repack_promote``,
-       ``tier_age_demote``; top level ``tb_tier_incompressible``,
-       ``tb_tier_repack_at_quota``
+       ``tier_age_demote``, ``tier_sweep_rest``; top level
+       ``tb_tier_incompressible``, ``tb_tier_repack_at_quota``
    * - DR-5
      - One partition's repack requests fill a shared queue and starve others.
      - High
