@@ -1331,7 +1331,8 @@ module tb_ldec;
       if (!p.access) fail("write request for a local completion");
       wctx = svr_wrctx_t'(req.ctx);
       if (wctx.managed != (p.lop.mode != ModeBypass) || wctx.desc_line != p.lop.desc_line ||
-          wctx.part != p.lop.part || wctx.region != p.lop.region) begin
+          wctx.part != p.lop.part || wctx.region != p.lop.region ||
+          wctx.page != p.lop.page || wctx.line != p.lop.line) begin
         fail("write context");
       end
       if (req.narrow != p.narrow) fail("write narrow flag");

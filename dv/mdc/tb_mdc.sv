@@ -744,15 +744,20 @@ module tb_mdc;
     clear_busy = 1'b0;
   endtask
 
+  // line is the descriptor line, page and line_idx the host line in its region
   task automatic host_write_error(input logic [MemLineW-1:0] line, input bit is_managed,
                                   input logic [PartW-1:0] part = '0,
-                                  input logic [RegionW-1:0] region = '0);
+                                  input logic [RegionW-1:0] region = '0,
+                                  input logic [PageIdxW-1:0] page = '0,
+                                  input logic [LineIdxW-1:0] line_idx = '0);
     pend_t p;
     svr_wrctx_t ctx;
     ctx = '0;
     ctx.managed = is_managed;
     ctx.part    = part;
     ctx.region  = region;
+    ctx.page    = page;
+    ctx.line    = line_idx;
     ctx.desc_line = line;
     p.tag.src = SrcHostWr;
     p.tag.idx = '0;

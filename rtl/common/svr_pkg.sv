@@ -107,7 +107,7 @@ package svr_pkg;
   // Scheduler
   // ==========================================================================
   localparam int unsigned WrqDepth    = SizeWrq;
-  localparam int unsigned CtxW        = 40;
+  localparam int unsigned CtxW        = 70;
 
   // Entries of the scheduler's clients: host path (svr_ldec, also copy
   // reads), svr_mdc, svr_alloc, svr_tier (ring and copy writes), svr_rpk
@@ -436,9 +436,10 @@ package svr_pkg;
   // Context of a host line write, carried in svr_dreq_t.ctx
   typedef struct packed {
     logic                  managed;    // descriptor-managed: poison the page on error
-    logic [PartW-1:0]      part;       // for the error log
+    logic [PartW-1:0]      part;       // part, region, page and line for the error log
     logic [RegionW-1:0]    region;
-    logic                  rsvd;
+    logic [PageIdxW-1:0]   page;
+    logic [LineIdxW-1:0]   line;
     logic [MemLineW-1:0]   desc_line;
   } svr_wrctx_t;
 

@@ -300,6 +300,8 @@ module svr_ldec_locate
     l2_wrctx.desc_line = l2_lop_q.desc_line;
     l2_wrctx.part      = l2_lop_q.part;
     l2_wrctx.region    = l2_lop_q.region;
+    l2_wrctx.page      = l2_lop_q.page;
+    l2_wrctx.line      = l2_lop_q.line;
 
     l2_req             = '0;
     l2_req.write       = l2_write;

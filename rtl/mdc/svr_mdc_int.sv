@@ -75,7 +75,9 @@ module svr_mdc_int
     logic                managed;
     logic [PartW-1:0]    part;
     logic [RegionW-1:0]  region;
-    logic [MemLineW-1:0] line;
+    logic [PageIdxW-1:0] page;
+    logic [LineIdxW-1:0] line;
+    logic [MemLineW-1:0] desc_line;
   } poison_t;
 
   logic                                    poison_push;
@@ -87,17 +89,17 @@ module svr_mdc_int
   logic                                    poison_valid;
   logic                                    poison_pop;
   poison_t                                 poison_out;
-  /* verilator lint_off UNUSEDSIGNAL */  // reserved context bit
   svr_wrctx_t                              wr_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign wr_ctx = svr_wrctx_t'(msch_wr_i.ctx);
-  assign poison_push       = msch_wr_valid_i && msch_wr_i.tag.src == SrcHostWr &&
-                             msch_wr_i.resp != RespOkay;
-  assign poison_in.managed = wr_ctx.managed;
-  assign poison_in.part    = wr_ctx.part;
-  assign poison_in.region  = wr_ctx.region;
-  assign poison_in.line = wr_ctx.desc_line;
+  assign poison_push         = msch_wr_valid_i && msch_wr_i.tag.src == SrcHostWr &&
+                               msch_wr_i.resp != RespOkay;
+  assign poison_in.managed   = wr_ctx.managed;
+  assign poison_in.part      = wr_ctx.part;
+  assign poison_in.region    = wr_ctx.region;
+  assign poison_in.page      = wr_ctx.page;
+  assign poison_in.line      = wr_ctx.line;
+  assign poison_in.desc_line = wr_ctx.desc_line;
 
   svr_fifo #(
       .Width($bits(poison_t)),
@@ -188,7 +190,9 @@ module svr_mdc_int
         int_req_o.cop.lop.mode      = poison_out.managed ? ModeCip : ModeBypass;
         int_req_o.cop.lop.part      = poison_out.part;
         int_req_o.cop.lop.region    = poison_out.region;
-        int_req_o.cop.lop.desc_line = poison_out.line;
+        int_req_o.cop.lop.page      = poison_out.page;
+        int_req_o.cop.lop.line      = poison_out.line;
+        int_req_o.cop.lop.desc_line = poison_out.desc_line;
       end
       SrcClear: begin
         int_req_o.kind              = KindClear;
