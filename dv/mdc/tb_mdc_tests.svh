@@ -296,6 +296,31 @@
   // ==========================================================================
   // Poison from host write errors
   // ==========================================================================
+  // Region-relative byte address of host line line_idx of page index page
+  function automatic logic [HostAddrW-1:0] region_addr(input logic [PageIdxW-1:0] page,
+                                                       input int unsigned line_idx);
+    return HostAddrW'(page) * 4096 + HostAddrW'(line_idx) * 64;
+  endfunction
+
+  // The host write errors logged so far carry these addresses, in order
+  task automatic expect_host_wr_log(input logic [HostAddrW-1:0] addr[]);
+    int unsigned n;
+    n = 0;
+    foreach (err_log[i]) begin
+      if (err_log[i].code == ErrHostWr) begin
+        if (n >= addr.size()) begin
+          fail($sformatf("host write error %0d logged beyond the %0d expected", n, addr.size()));
+        end else if (err_log[i].addr != addr[n]) begin
+          fail($sformatf("host write error %0d logged at 0x%0h, expected 0x%0h", n,
+                         err_log[i].addr, addr[n]));
+        end
+        n++;
+      end
+    end
+    if (n != addr.size()) fail($sformatf("%0d host write errors logged, %0d expected", n,
+                                         addr.size()));
+  endtask
+
   task automatic test_poison();
     logic [MemLineW-1:0] p;
     logic [MemLineW-1:0] q;
@@ -306,16 +331,12 @@
     r = line_of(6, 6);
     send_op(LopRead, p, 0, '0);
     quiesce();
-    host_write_error(p, 1'b1);
-    host_write_error(q, 1'b1);
-    host_write_error(r, 1'b0);
+    host_write_error(p, 1'b1, 4'd0, 4'd1, 25'd5, 6'd3);
+    host_write_error(q, 1'b1, 4'd0, 4'd1, 25'h1ab_cdef, 6'd63);
+    host_write_error(r, 1'b0, 4'd0, 4'd0, 25'd2, 6'd2);
     quiesce(60);
     if (err_count[ErrHostWr] != 3) fail("host write errors not logged");
-    foreach (err_log[i]) begin
-      if (err_log[i].addr != HostAddrW'(mem_line_addr(p)) &&
-          err_log[i].addr != HostAddrW'(mem_line_addr(q)) &&
-          err_log[i].addr != HostAddrW'(mem_line_addr(r))) fail("logged address");
-    end
+    expect_host_wr_log('{region_addr(5, 3), region_addr(25'h1ab_cdef, 63), region_addr(2, 2)});
     if (fill_count.exists(r)) fail("bypass write error touched a descriptor");
     if (fill_count[q] != 1) fail("poison did not fetch the descriptor");
     d = model_get(p);
@@ -333,6 +354,51 @@
     send_op(LopRead, p, 1, '0);
     send_op(LopWrite, p, 1, 4'd4);
     quiesce();
+    flush();
+    check_dram();
+  endtask
+
+  // ==========================================================================
+  // Host write error addresses
+  // ==========================================================================
+  // A bypass write (region 0, page 2, line 2) whose descriptor line names
+  // nothing, a compress-in-place write (region 1, page 5, line 3, descriptor
+  // array at frame 0x2000) and a poison dropped after its fetch failed every
+  // time are all logged at the line's region-relative address.
+  task automatic test_poison_addr();
+    logic [MemLineW-1:0] cip;
+    logic [MemLineW-1:0] bad;
+    svr_desc_t           d;
+    int unsigned         start;
+    lat_min        = 30;
+    lat_max        = 30;
+    msch_ready_pct = 100;
+    cip = MemLineW'(32'h2000 * 64 + 5);
+    bad = line_of(9, 4);
+    host_write_error(MemLineW'(2), 1'b0, 4'd2, 4'd0, 25'd2, 6'd2);
+    host_write_error(cip, 1'b1, 4'd4, 4'd1, 25'd5, 6'd3);
+    quiesce(60);
+    expect_host_wr_log('{HostAddrW'(48'h2080), HostAddrW'(48'h50c0)});
+    if (err_log.size() != 2 || err_log[0].part != 2 || err_log[0].region != 0 ||
+        err_log[1].part != 4 || err_log[1].region != 1) begin
+      fail("host write error partition or region");
+    end
+    if (fill_count[cip] != 1) fail("compress-in-place poison did not fetch its descriptor");
+
+    fill_err_line[bad] = 1'b1;
+    host_write_error(bad, 1'b1, 4'd6, 4'd2, 25'h155_5555, 6'd17);
+    start = cycle;
+    while (!(err_count.exists(ErrHostWr) && err_count[ErrHostWr] == 3)) begin
+      @(posedge clk);
+      if (cycle - start > 20000) fail("the poison of a failing fetch was never dropped");
+    end
+    expect_host_wr_log('{HostAddrW'(48'h2080), HostAddrW'(48'h50c0),
+                         region_addr(25'h155_5555, 17)});
+    fill_err_line.delete(bad);
+
+    d = model_get(cip);
+    d.poison = 1'b1;
+    model[cip] = d;
     flush();
     check_dram();
   endtask
@@ -1282,6 +1348,7 @@
   `SVR_MDC_TEST("mdc_wb_err",             test_wb_err())
   `SVR_MDC_TEST("mdc_walk_clear",         test_walk_clear())
   `SVR_MDC_TEST("mdc_poison",             test_poison())
+  `SVR_MDC_TEST("mdc_poison_addr",        test_poison_addr())
   `SVR_MDC_TEST("mdc_update_rate",        test_update_rate())
   `SVR_MDC_TEST("mdc_reset",              test_reset())
   `SVR_MDC_TEST("mdc_random_int",         test_random_int())

@@ -1116,10 +1116,10 @@
     t_host(LopWrite, pa, 5, 8, 7, "write during the move");
     t_copy(0, pa, 5, 7);
     // the write is answered SLVERR downstream
-    host_write_error(pa, 1'b1, 4'd7, 4'd3);
+    host_write_error(pa, 1'b1, 4'd7, 4'd3, 25'd20, 6'd5);
     repeat (40) @(posedge clk);
     if (err_log.size() == 0 || err_log[$].code != ErrHostWr || err_log[$].part != 7 ||
-        err_log[$].region != 3 || err_log[$].addr != HostAddrW'(mem_line_addr(pa)))
+        err_log[$].region != 3 || err_log[$].addr != region_addr(20, 5))
       fail("host write error log");
     tm[pa].poison = 1;
     t_copy(0, pa, 2, 7);

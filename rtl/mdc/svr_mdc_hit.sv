@@ -321,7 +321,10 @@ module svr_mdc_hit
     log_err.part = lop.part;
     log_err.region = lop.region;
     unique case (s2_req_i.kind)
-      KindPoison: log_err.code = ErrHostWr;
+      KindPoison: begin
+        log_err.code = ErrHostWr;
+        log_err.addr = HostAddrW'({lop.page, lop.line, {LineOffW{1'b0}}});
+      end
       KindWbErr: log_err.code = ErrDescWb;
       KindClear: log_err.code = ErrCmd;
       KindInstall, KindHost, KindWalk, KindEng: log_err.code = ErrDescFill;
