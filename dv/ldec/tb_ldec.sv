@@ -614,6 +614,8 @@ module tb_ldec;
         p.data   = '0;
         p.log    = 1'b1;
         p.code   = m.err;
+        // a failed descriptor fetch is logged at the descriptor's DRAM address
+        if (m.err == ErrDescFill) p.addr = 48'({m.lop.desc_line, 6'b0});
       end
       if (!p.access) p.beats = 0;
       if (p.resp == RespOkay && check_image && p.data !== image[pg_idx][line]) begin

@@ -346,6 +346,10 @@ module svr_ldec_locate
       l2_done.resp     = l2_resp_q;
       l2_done.log      = !l2_copy;
       l2_done.err.code = l2_err_q;
+      // a failed descriptor fetch is logged at the descriptor
+      if (l2_err_q == ErrDescFill) begin
+        l2_done.err.addr = HostAddrW'(mem_line_addr(l2_lop_q.desc_line));
+      end
     end else if (l2_rsvd_cls) begin
       l2_done.resp     = RespSlverr;
       l2_done.log      = !l2_copy;
