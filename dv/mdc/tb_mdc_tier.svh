@@ -1501,7 +1501,8 @@
       if (cycle - start > 5000) fail("page clear of a fully pinned set never ended");
     end
     if (clear_fail_count != 1) fail("clear failure not reported");
-    if (!err_count.exists(ErrCmd) || err_count[ErrCmd] != cmd0 + 1) fail("clear failure not logged");
+    // svr_csr logs the failed clear as a command error at its go register
+    if (err_count.exists(ErrCmd) && err_count[ErrCmd] != cmd0) fail("clear failure logged by svr_mdc");
     // a clear of a pinned page still works and frees a way
     wb_err_line.delete(line_of(9, 0));
     clear_page(line_of(9, 0));

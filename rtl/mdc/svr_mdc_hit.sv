@@ -326,9 +326,7 @@ module svr_mdc_hit
         log_err.addr = HostAddrW'({lop.page, lop.line, {LineOffW{1'b0}}});
       end
       KindWbErr: log_err.code = ErrDescWb;
-      KindClear: log_err.code = ErrCmd;
-      KindInstall, KindHost, KindWalk, KindEng: log_err.code = ErrDescFill;
-      default: log_err.code = ErrDescFill;
+      default:   log_err.code = ErrDescFill;
     endcase
     own = s2_req_i.mshr;
     eng_op = s2_req_i.kind == KindEng;
@@ -506,10 +504,11 @@ module svr_mdc_hit
                  (stuck || (s2_req_i.last && need_mshr && res_ok))) begin
       // Give up rather than retry for ever: the set_i holds no way that can be
       // freed, or every fetch of the descriptor failed. A dropped poison is
-      // still logged, and a clear ends with a command error.
+      // still logged. A clear is not logged here, because svr_csr ends it
+      // with a command error at the go register.
       int_res.valid = 1'b1;
       int_res.quit  = 1'b1;
-      log_valid     = 1'b1;
+      log_valid     = s2_req_i.kind == KindPoison;
     end else if (!res_ok) begin
       nack          = s2_req_i.kind == KindHost;
       mshr_refused  = victim_ok_i && (!evict_wb || wb_free_any_i);
