@@ -260,13 +260,13 @@ cannot complete. Each ends within a bounded number of its own retries.
 Case                               Outcome
 =================================  ================================================================
 poison, descriptor fetch fails     dropped after 15 failed fetches; ``ErrHostWr`` logged with the
-                                   descriptor address, each failed fetch logs ``ErrDescFill``, and
-                                   the next queued poison is handled
+                                   line's region-relative address, each failed fetch logs
+                                   ``ErrDescFill``, and the next queued poison is handled
 poison, every way of the set       dropped at once, ``ErrHostWr`` logged
 pinned for a write-back error
-page clear, fetch fails            fails after 15 failed fetches: ``ErrCmd`` logged with the
-                                   descriptor address, ``mdc_csr_clear_done_o`` and
-                                   ``mdc_csr_clear_fail_o`` pulse together
+page clear, fetch fails            fails after 15 failed fetches: ``mdc_csr_clear_done_o`` and
+                                   ``mdc_csr_clear_fail_o`` pulse together, and ``svr_csr`` logs
+                                   the command error
 page clear, every way of the set   fails at once, as above
 pinned for a write-back error
 write-back errors                  offered to the hit stage round robin from the entry after the

@@ -730,11 +730,15 @@ Code          When                                  Address
 ============  ====================================  ===========================
 ErrDescFill   failed fill, at its install           descriptor DRAM address
 ErrDescWb     failed write-back, first hit stage    descriptor DRAM address
-ErrHostWr     host write error, when handled        DRAM address of
-                                                    ``desc_line``, and partition
-                                                    and region of the context
-ErrCmd        page clear given up                   descriptor DRAM address
+ErrHostWr     host write error, when handled        region-relative address of
+                                                    the line (page and line of
+                                                    the write context), and
+                                                    partition and region of the
+                                                    context
 ============  ====================================  ===========================
+
+A page clear that gives up is not logged here. ``mdc_csr_clear_fail_o``
+makes ``svr_csr`` log it as a command error.
 
 5.6 Tiered mode
 ---------------

@@ -179,13 +179,24 @@ Bits     Field   Meaning
 =======  ======  ==================================================================
 
 ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` hold the 48-bit address of the logged
-error. It is the region-relative byte address of the line for host line
-errors, the host byte address of the request for a request in no enabled
-region (code 7) and for a reserved burst type (code 8), and the DRAM byte
-address for descriptor, stack and ring errors.
-For a refused command it is the offset of the go register (for example
-0x011C), and for a refused configuration write the offset of the register
-written (for example 0x0460 for ``PART_FRAME_RSV`` of partition 1).
+error, which the following table gives for each code. The region-relative
+byte address of a line is 4096 times its page index plus 64 times its line,
+in every region mode.
+
+==============  ==================================================================
+Code            ``ERR_ADDR``
+==============  ==================================================================
+1, 2, 5, 6, 13  Region-relative byte address of the host line
+3               DRAM byte address of the descriptor whose fetch failed
+4               DRAM byte address of the descriptor whose write-back failed
+7, 8            Host byte address of the request
+9               Offset of the go register of a refused command (for example
+                0x011C), or of the register of a refused configuration write
+                (for example 0x0460 for ``PART_FRAME_RSV`` of partition 1)
+10, 11          DRAM byte address of the stack or ring line whose transfer failed
+12              Region-relative byte address of the line whose copy read failed,
+                or of line 0 of the page when a destination write failed
+==============  ==================================================================
 
 11.5 Region staging and commit
 ------------------------------
