@@ -614,6 +614,8 @@ module tb_ldec;
         p.data   = '0;
         p.log    = 1'b1;
         p.code   = m.err;
+        // a failed descriptor fetch is logged at the descriptor's DRAM address
+        if (m.err == ErrDescFill) p.addr = 48'({m.lop.desc_line, 6'b0});
       end
       if (!p.access) p.beats = 0;
       if (p.resp == RespOkay && check_image && p.data !== image[pg_idx][line]) begin
@@ -1331,7 +1333,8 @@ module tb_ldec;
       if (!p.access) fail("write request for a local completion");
       wctx = svr_wrctx_t'(req.ctx);
       if (wctx.managed != (p.lop.mode != ModeBypass) || wctx.desc_line != p.lop.desc_line ||
-          wctx.part != p.lop.part || wctx.region != p.lop.region) begin
+          wctx.part != p.lop.part || wctx.region != p.lop.region ||
+          wctx.page != p.lop.page || wctx.line != p.lop.line) begin
         fail("write context");
       end
       if (req.narrow != p.narrow) fail("write narrow flag");

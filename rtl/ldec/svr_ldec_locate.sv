@@ -300,6 +300,8 @@ module svr_ldec_locate
     l2_wrctx.desc_line = l2_lop_q.desc_line;
     l2_wrctx.part      = l2_lop_q.part;
     l2_wrctx.region    = l2_lop_q.region;
+    l2_wrctx.page      = l2_lop_q.page;
+    l2_wrctx.line      = l2_lop_q.line;
 
     l2_req             = '0;
     l2_req.write       = l2_write;
@@ -344,6 +346,10 @@ module svr_ldec_locate
       l2_done.resp     = l2_resp_q;
       l2_done.log      = !l2_copy;
       l2_done.err.code = l2_err_q;
+      // a failed descriptor fetch is logged at the descriptor
+      if (l2_err_q == ErrDescFill) begin
+        l2_done.err.addr = HostAddrW'(mem_line_addr(l2_lop_q.desc_line));
+      end
     end else if (l2_rsvd_cls) begin
       l2_done.resp     = RespSlverr;
       l2_done.log      = !l2_copy;
