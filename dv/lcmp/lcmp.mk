@@ -2,7 +2,7 @@
 # lcmp.mk : svr_lcmp unit tests
 # ============================================================================
 
-LCMP_TESTS := lcmp_directed lcmp_random lcmp_backpressure lcmp_reset
+LCMP_TESTS := lcmp_directed lcmp_random lcmp_backpressure lcmp_stall lcmp_toggle lcmp_reset
 LCMP_MODEL := $(abspath dv/model/svr_format.c dv/model/svr_desc.c dv/model/svr_dpi.c)
 LCMP_SRC   := $(shell cat rtl/svr_common.f rtl/svr_lcmp.f) \
               $(shell cat rtl/svr_common_chk.f) rtl/lcmp/svr_lcmp_chk.sv dv/lcmp/tb_lcmp.sv

@@ -57,9 +57,25 @@ module tb_lcmp;
   int unsigned in_rate;  // percent of cycles with an offered operation
   int unsigned ready_rate;  // percent of cycles with downstream ready
 
+  // Downstream ready patterns of the descriptor cache's issue stage
+  typedef enum int unsigned {
+    ReadyRandom,
+    ReadyStall,
+    ReadyToggle
+  } ready_mode_e;
+
+  localparam int unsigned StallMin = 20;
+  localparam int unsigned StallMax = 300;
+  localparam int unsigned RunMax = 40;
+  localparam int unsigned PipeLatency = 3;
+
+  ready_mode_e ready_mode;
+  int unsigned ready_left;
+
   typedef struct {
-    svr_lop_t   lop;
-    svr_wdata_t wdata;
+    svr_lop_t    lop;
+    svr_wdata_t  wdata;
+    int unsigned accepted;
   } item_t;
 
   item_t       stimulus  [  $];
@@ -201,7 +217,23 @@ module tb_lcmp;
       in_valid  <= 1'b0;
       out_ready <= 1'b0;
     end else begin
-      out_ready <= ($urandom_range(0, 99) < ready_rate);
+      unique case (ready_mode)
+        ReadyStall: begin
+          // long stalls between short runs of ready
+          if (ready_left == 0) begin
+            out_ready <= !out_ready;
+            if (out_ready) ready_left <= $urandom_range(StallMin, StallMax);
+            else ready_left <= $urandom_range(1, RunMax);
+          end else begin
+            ready_left <= ready_left - 1;
+          end
+        end
+        ReadyToggle: out_ready <= !out_ready;
+        default: out_ready <= ($urandom_range(0, 99) < ready_rate);
+      endcase
+      if (in_valid && in_ready && expected.size() != 0) begin
+        expected[expected.size()-1].accepted = cycle;
+      end
       if (!in_valid || in_ready) begin
         if (offered < stimulus.size() && $urandom_range(0, 99) < in_rate) begin
           in_valid <= 1'b1;
@@ -223,8 +255,40 @@ module tb_lcmp;
   // ==========================================================================
   int unsigned out_cycles;
   int unsigned ready_cycles;
+  int unsigned window_out;
   int unsigned bubble_cycles;
   logic        full_seen;
+  logic        store_seen;
+  logic        offer_fresh;
+
+  // The store buffer write belongs to the oldest operation, on offer now
+  task automatic check_store();
+    item_t         item;
+    bit    [511:0] payload;
+    int            cls;
+    if (!out_valid) fail("store buffer write with no operation offered");
+    if (expected.size() == 0) fail("store buffer write with nothing outstanding");
+    if (store_seen) fail($sformatf("second store buffer write for operation %0d", checked));
+    item = expected[0];
+    if (item.lop.op != LopWrite) fail("store buffer write for a read");
+    if (store_trk !== item.lop.trk[WrTrkW-1:0]) fail("store buffer tracker");
+    if (store.raw !== item.wdata.data) fail("store buffer raw line");
+    if (store.strb !== item.wdata.strb) fail("store buffer strobes");
+    if (item.lop.mode != ModeBypass) begin
+      cls = svr_dpi_encode(item.wdata.data, payload);
+      if (store.payload !== payload) begin
+        fail($sformatf(
+             "line %0d %h class %0d: payload %h, model %h",
+             checked,
+             item.wdata.data,
+             cls,
+             store.payload,
+             payload
+             ));
+      end
+    end
+    store_seen = 1'b1;
+  endtask
 
   task automatic check_output();
     item_t         item;
@@ -239,11 +303,17 @@ module tb_lcmp;
           "operation %0d out of order or changed: got %p expected %p", checked, out_op.lop, item.lop
           ));
     end
+    if (ready_mode == ReadyRandom && ready_rate == 100 && cycle - item.accepted != PipeLatency) begin
+      fail($sformatf(
+           "operation %0d left %0d cycles after it was accepted, expected %0d",
+           checked,
+           cycle - item.accepted,
+           PipeLatency
+           ));
+    end
     if (item.lop.op == LopWrite) begin
-      if (!store_valid) fail($sformatf("write %0d without a store buffer write", checked));
-      if (store_trk !== item.lop.trk[WrTrkW-1:0]) fail("store buffer tracker");
-      if (store.raw !== item.wdata.data) fail("store buffer raw line");
-      if (store.strb !== item.wdata.strb) fail("store buffer strobes");
+      if (!store_seen) fail($sformatf("write %0d without a store buffer write", checked));
+      store_seen = 1'b0;
       if (item.lop.mode != ModeBypass) begin
         cls = svr_dpi_encode(item.wdata.data, payload);
         hdr = 8'(svr_dpi_header(item.wdata.data));
@@ -258,23 +328,12 @@ module tb_lcmp;
                hdr
                ));
         end
-        if (store.payload !== payload) begin
-          fail($sformatf(
-               "line %0d %h class %0d: payload %h, model %h",
-               checked,
-               item.wdata.data,
-               cls,
-               store.payload,
-               payload
-               ));
-        end
         class_seen[cls]++;
         hdr_seen[hdr]++;
       end else if (out_op.cmp.cls > ClassW'(ClassRaw)) begin
         fail("bypass write class out of range");
       end
     end else begin
-      if (store_valid) fail("store buffer write for a read");
       if (out_op.cmp !== '0) fail("read with a non-zero compressor result");
     end
     checked++;
@@ -282,8 +341,15 @@ module tb_lcmp;
 
   always @(negedge clk) begin
     if (!rst_n && (in_ready || out_valid || store_valid)) fail("port active in reset");
-    if (rst_n) begin
-      if (store_valid && !(out_valid && out_ready)) fail("store write without handshake");
+    if (!rst_n) begin
+      store_seen  = 1'b0;
+      offer_fresh = 1'b1;
+    end else begin
+      if (out_valid && offer_fresh && out_op.lop.op == LopWrite && !store_valid) begin
+        fail($sformatf("write %0d offered without its store buffer write", checked));
+      end
+      if (store_valid) check_store();
+      offer_fresh = !out_valid || out_ready;
       if (out_valid && out_ready) begin
         check_output();
         out_cycles++;
@@ -291,6 +357,7 @@ module tb_lcmp;
       // Count ready cycles with no output once the pipe has filled
       if (full_seen && offered < stimulus.size()) begin
         if (out_ready) ready_cycles++;
+        if (out_ready && out_valid) window_out++;
         if (out_ready && !out_valid) bubble_cycles++;
       end
       if (offered >= 3) full_seen = 1'b1;
@@ -347,6 +414,18 @@ module tb_lcmp;
       ready_rate = 60;
       add_random(20000);
     end)
+  `SVR_LCMP_TEST("lcmp_stall", begin
+      void'($urandom(seed_mix ^ 32'h4d1));
+      in_rate    = 100;
+      ready_mode = ReadyStall;
+      add_random(6000);
+    end)
+  `SVR_LCMP_TEST("lcmp_toggle", begin
+      void'($urandom(seed_mix ^ 32'h5e3));
+      in_rate    = 100;
+      ready_mode = ReadyToggle;
+      add_random(6000);
+    end)
 
   // ==========================================================================
   // Sequence
@@ -354,16 +433,20 @@ module tb_lcmp;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "lcmp_directed";
     if (!$value$plusargs("seed=%d", seed_mix)) seed_mix = 0;
-    cycle      = 0;
-    errors     = 0;
-    checked    = 0;
-    resets     = 0;
-    offered    = 0;
-    full_seen  = 1'b0;
-    in_rate    = 100;
-    ready_rate = 100;
+    cycle       = 0;
+    errors      = 0;
+    checked     = 0;
+    resets      = 0;
+    offered     = 0;
+    full_seen   = 1'b0;
+    store_seen  = 1'b0;
+    offer_fresh = 1'b1;
+    in_rate     = 100;
+    ready_rate  = 100;
+    ready_mode  = ReadyRandom;
+    ready_left  = 0;
 
-    tests_go = 1'b1;
+    tests_go    = 1'b1;
 
     repeat (3) @(posedge clk);
     if (!test_over) fail("unknown test");
@@ -394,11 +477,12 @@ module tb_lcmp;
     foreach (hdr_seen[h]) begin
       if (h >= 1 && h <= 6 && hdr_seen[h] == 0) fail($sformatf("header %0d never seen", h));
     end
-    if (test_name == "lcmp_backpressure") begin
+    // With a line offered in every cycle, every ready cycle must carry one out
+    if (in_rate == 100 && resets == 0) begin
       $display(
-          "THROUGHPUT lcmp: %0d lines in %0d cycles at %0d%% downstream ready (%0.3f per cycle, %0.3f per ready cycle), %0d bubbles",
-          out_cycles, cycle, ready_rate, real'(out_cycles) / real'(cycle),
-          real'(out_cycles) / real'(ready_cycles), bubble_cycles);
+          "THROUGHPUT lcmp: %0d lines in %0d cycles, %0d ready cycles (%0.3f per cycle, %0.3f per ready cycle), %0d bubbles",
+          out_cycles, cycle, ready_cycles, real'(out_cycles) / real'(cycle),
+          real'(window_out) / real'(ready_cycles), bubble_cycles);
       if (bubble_cycles != 0) fail($sformatf("%0d ready cycles without output", bubble_cycles));
     end
     $display("TEST PASSED: %s (%0d operations checked, %0d resets)", test_name, checked, resets);

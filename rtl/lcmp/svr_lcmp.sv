@@ -23,43 +23,65 @@ module svr_lcmp
 );
 
   // ==========================================================================
-  // Stall chain
+  // Stall chain and skid register
   // ==========================================================================
   logic s1_valid_q;
   logic s2_valid_q;
   logic s3_valid_q;
+  logic skid_valid_q;
+  logic s1_valid_d;
+  logic s2_valid_d;
+  logic s3_valid_d;
+  logic skid_valid_d;
   logic s1_en;
   logic s2_en;
   logic s3_en;
+  logic skid_load;
+  logic in_ready_q;
+  logic in_fire;
+  logic out_valid;
+  logic out_fire;
+  logic out_fresh_q;
 
-  assign s3_en = !s3_valid_q || lcmp_mdc_ready_i;
+  assign in_fire = hif_lcmp_valid_i && in_ready_q;
+  assign out_valid = skid_valid_q || s3_valid_q;
+  assign out_fire = out_valid && lcmp_mdc_ready_i;
+
+  // Stage 3 moves on while the skid register is empty or drains
+  assign s3_en = !s3_valid_q || !skid_valid_q || lcmp_mdc_ready_i;
   assign s2_en = !s2_valid_q || s3_en;
   assign s1_en = !s1_valid_q || s2_en;
 
-  // Ready stays low in reset and for the first cycle after it
-  logic live_q;
+  // A stage 3 line that is not taken directly waits in the skid register
+  assign skid_load = s3_valid_q && s3_en && (skid_valid_q || !lcmp_mdc_ready_i);
 
-  assign hif_lcmp_ready_o = live_q && s1_en;
+  assign s1_valid_d = s1_en ? in_fire : s1_valid_q;
+  assign s2_valid_d = s2_en ? s1_valid_q : s2_valid_q;
+  assign s3_valid_d = s3_en ? s2_valid_q : s3_valid_q;
+  assign skid_valid_d = skid_load || (skid_valid_q && !lcmp_mdc_ready_i);
 
+  // Ready is registered from the occupancy of the next cycle, so the cache's
+  // ready never reaches the host port in the same cycle. Any free slot lets
+  // stage 1 load, because the chain closes every bubble ahead of it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_q     <= 1'b0;
-      s1_valid_q <= 1'b0;
-      s2_valid_q <= 1'b0;
-      s3_valid_q <= 1'b0;
+      in_ready_q   <= 1'b0;
+      out_fresh_q  <= 1'b1;
+      s1_valid_q   <= 1'b0;
+      s2_valid_q   <= 1'b0;
+      s3_valid_q   <= 1'b0;
+      skid_valid_q <= 1'b0;
     end else begin
-      live_q <= 1'b1;
-      if (s1_en) begin
-        s1_valid_q <= hif_lcmp_valid_i && live_q;
-      end
-      if (s2_en) begin
-        s2_valid_q <= s1_valid_q;
-      end
-      if (s3_en) begin
-        s3_valid_q <= s2_valid_q;
-      end
+      in_ready_q   <= !(s1_valid_d && s2_valid_d && s3_valid_d && skid_valid_d);
+      out_fresh_q  <= !out_valid || out_fire;
+      s1_valid_q   <= s1_valid_d;
+      s2_valid_q   <= s2_valid_d;
+      s3_valid_q   <= s3_valid_d;
+      skid_valid_q <= skid_valid_d;
     end
   end
+
+  assign hif_lcmp_ready_o = in_ready_q;
 
   // ==========================================================================
   // Stage 1: input, subtracts, zero and repeat detect
@@ -75,7 +97,7 @@ module svr_lcmp
   logic                    s1_repeat;
 
   always_ff @(posedge clk_i) begin
-    if (hif_lcmp_valid_i && hif_lcmp_ready_o) begin
+    if (in_fire) begin
       s1_lop_q   <= hif_lcmp_op_i;
       s1_wdata_q <= hif_lcmp_wdata_i;
     end
@@ -224,14 +246,13 @@ module svr_lcmp
   end
 
   // ==========================================================================
-  // Stage 3: pack and output
+  // Stage 3: pack
   // ==========================================================================
   svr_lop_t                         s3_lop_q;
   svr_wdata_t                       s3_wdata_q;
   logic       [          7:0][63:0] s3_delta8_q;
   logic       [         15:0][31:0] s3_delta4_q;
   logic       [         31:0][15:0] s3_delta2_q;
-  logic                             s3_write_q;
   svr_cmp_t                         s3_cmp_q;
   logic       [HostDataW-1:0]       s3_payload;
 
@@ -242,7 +263,6 @@ module svr_lcmp
       s3_delta8_q <= s2_delta8_q;
       s3_delta4_q <= s2_delta4_q;
       s3_delta2_q <= s2_delta2_q;
-      s3_write_q  <= s2_write_q;
       s3_cmp_q    <= s2_cmp;
     end
   end
@@ -257,14 +277,39 @@ module svr_lcmp
       .payload_o(s3_payload)
   );
 
-  assign lcmp_mdc_valid_o          = s3_valid_q;
-  assign lcmp_mdc_op_o.lop         = s3_lop_q;
-  assign lcmp_mdc_op_o.cmp         = s3_cmp_q;
+  // ==========================================================================
+  // Skid register and output
+  // ==========================================================================
+  svr_cop_t   s3_op;
+  svr_store_t s3_store;
+  svr_cop_t   skid_op_q;
+  svr_store_t skid_store_q;
+  svr_cop_t   out_op;
+  svr_store_t out_store;
 
-  assign lcmp_ldec_store_valid_o   = s3_valid_q && lcmp_mdc_ready_i && s3_write_q;
-  assign lcmp_ldec_store_trk_o     = s3_lop_q.trk[WrTrkW-1:0];
-  assign lcmp_ldec_store_o.payload = s3_payload;
-  assign lcmp_ldec_store_o.strb    = s3_wdata_q.strb;
-  assign lcmp_ldec_store_o.raw     = s3_wdata_q.data;
+  assign s3_op.lop        = s3_lop_q;
+  assign s3_op.cmp        = s3_cmp_q;
+  assign s3_store.payload = s3_payload;
+  assign s3_store.strb    = s3_wdata_q.strb;
+  assign s3_store.raw     = s3_wdata_q.data;
+
+  always_ff @(posedge clk_i) begin
+    if (skid_load) begin
+      skid_op_q    <= s3_op;
+      skid_store_q <= s3_store;
+    end
+  end
+
+  assign out_op                  = skid_valid_q ? skid_op_q : s3_op;
+  assign out_store               = skid_valid_q ? skid_store_q : s3_store;
+
+  assign lcmp_mdc_valid_o        = out_valid;
+  assign lcmp_mdc_op_o           = out_op;
+
+  // The store buffer entry is written once, in the first cycle the write is
+  // offered to the cache, so that its valid does not wait for the cache's ready.
+  assign lcmp_ldec_store_valid_o = out_valid && out_fresh_q && (out_op.lop.op == LopWrite);
+  assign lcmp_ldec_store_trk_o   = out_op.lop.trk[WrTrkW-1:0];
+  assign lcmp_ldec_store_o       = out_store;
 
 endmodule

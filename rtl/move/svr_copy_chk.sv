@@ -142,7 +142,7 @@ module svr_copy_chk
   else $fatal(1, "%m: a_copy_locked");
 
   a_lcmp_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lcmp_cnt <= LcmpCntW'(3))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lcmp_cnt <= LcmpCntW'(4))
   else $fatal(1, "%m: a_lcmp_bound");
 
   // ==========================================================================
