@@ -54,8 +54,8 @@ Interface              Type               Flow control   Meaning
                        ``svr_wdata_t``                   after any read-merge; strobes are all set except for
                                                          bypass partial writes (``partial`` set).
 ``lcmp_mdc``           ``svr_cop_t``      valid/ready    Operation with the natural class of a written line.
-``lcmp_ldec_store``    ``svr_store_t``    valid only     Store buffer write at write-tracker index, presented in
-                                                         the cycle the write leaves ``svr_lcmp``.
+``lcmp_ldec_store``    ``svr_store_t``    valid only     Store buffer write at write-tracker index, presented once,
+                                                         in the first cycle the write is offered on ``lcmp_mdc``.
 ``mdc_ldec``           ``svr_mop_t``      valid/ready    Operation, placement, class to locate, response and the
                                                          descriptor after the update, in hit-stage order.
 ``mdc_hif_nack``       ``svr_nack_t``     valid only     Operation refused for an MSHR (quota or none free) and
@@ -141,6 +141,33 @@ any managed        any, fill error     ``PlaceNone``, SLVERR, no update
 ``svr_ldec`` issues a home-slot access as one 32-byte narrow transfer for
 classes 1 to 4 and one full beat for classes 5 to 8, at the line's home
 address. A narrow write carries strobes on bytes 0 to 31 only.
+
+2.4 Compressor handshake
+------------------------
+
+``svr_lcmp`` holds up to four operations, one in each of its three stages
+and one in a skid register behind stage 3. The ready to ``svr_hif`` is a
+register. It is set for the next cycle when fewer than four of these slots
+will be full, so the ready of ``svr_mdc`` never reaches ``svr_hif`` in the
+same cycle. A stage moves forward whenever the slot ahead of it is free or
+is emptied in that cycle. An operation in stage 3 that the descriptor cache
+does not take moves into the skid register, and the skid register is
+offered first.
+
+While the cache is ready, an operation leaves three cycles after it is
+accepted and one leaves every cycle. After a stall, the four held
+operations cover the four cycles until a newly accepted one reaches stage
+3, so every cycle in which the cache is ready carries an operation as long
+as ``svr_hif`` offers one.
+
+The store buffer write of a write is presented once, in the first cycle the
+write is offered on ``lcmp_mdc``, because its valid may not depend on the
+cache's ready. It can precede the handshake by any number of cycles.
+``svr_ldec`` reads the entry only after the placement of that write leaves
+``svr_mdc``, and a write tracker carries one write at a time, so no other
+operation sees the early write. The copy engine takes the payload from
+``lcmp_ldec_store`` together with the operation, which stays stable while
+the operation waits.
 
 3 Storage
 =========

@@ -252,6 +252,8 @@ Feature                        Section       Unit tests                         
 Compression forms and classes  8             ``lcmp_directed``, ``lcmp_random``,         ``tb_random``,
                                              ``lcmp_backpressure``, ``refmodel``,        ``tb_tier_inplace_forms``
                                              ``refmodel_dpi``
+Compressor backpressure,       10            ``lcmp_backpressure``, ``lcmp_stall``,      ``tb_throughput``
+throughput and latency                       ``lcmp_toggle``, ``lcmp_directed``
 Home-slot layout, narrow       7, 8.1        ``ldec_home``, ``ldec_home_classes``,       ``tb_random``, ``tb_throughput``
 transfers                                    ``ldec_stream``
 Packed layout, lines across    12.1          ``ldec_packed``, ``ldec_flat``,             ``tb_tier_inplace_cross``
@@ -715,6 +717,9 @@ Cover point                            Case                                     
 ``c_zero_line``                        a written line compresses to class 0            ``lcmp_directed``
 ``c_raw_line``                         a written line is incompressible (class 8)      ``lcmp_directed``
 ``c_held_by_cache``                    the compressor is held by the descriptor cache  ``lcmp_backpressure``
+``c_skid_full``                        every slot of the compressor is full            ``lcmp_stall``
+``c_skid_drain_refill``                the compressor's skid register is taken and     ``lcmp_stall``
+                                       refilled in one cycle
 ``c_packed_read``                      a packed line is read                           ``ldec_packed``
 ``c_slot_write``                       a line is written to an inflation slot          ``ldec_copy``,
                                                                                        ``tb_qos_isolation``
