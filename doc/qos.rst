@@ -158,7 +158,8 @@ the fraction carried into the window).
 5 Configuration Changes
 =======================
 
-A change of ``hard`` reaches ``qos_hif_allow_o`` in the same cycle. A change of
+A change of ``hard`` reaches ``qos_hif_allow_o`` in the next cycle, because
+the unit registers the mode. A change of
 DEPTH caps the level and sets the ready or full bit in the next cycle. A
 change of RATE passes the gain register first and reaches the level one
 cycle later. A bucket turned off is ready and full in the next cycle, and a

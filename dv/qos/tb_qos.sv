@@ -76,6 +76,7 @@ module tb_qos;
   bucket_t m_host[NumPart];
   bucket_t m_bg[NumPart];
   int      m_bg_pend[NumPart];
+  bit      m_hard   [NumPart];  // mode as the regulator holds it, a cycle late
 
   function automatic bucket_t bucket_step(bucket_t b, int rate, int depth, int charge, int need,
                                           int max_debt);
@@ -114,6 +115,7 @@ module tb_qos;
       m_host[p]    = '{0, 0, 0, 1'b1};
       m_bg[p]      = '{0, 0, 0, 1'b0};
       m_bg_pend[p] = 0;
+      m_hard[p]    = 1'b0;
     end
   endfunction
 
@@ -168,7 +170,7 @@ module tb_qos;
 
       // outputs against the model
       for (int p = 0; p < NumPart; p++) begin
-        exp_allow = m_host[p].ok || !cfg_part[p].hard;
+        exp_allow = m_host[p].ok || !m_hard[p];
         exp_prio = m_host[p].ok ? PrioShare : PrioExcess;
         if (allow[p] !== exp_allow) fail($sformatf("allow[%0d] %b, expected %b (tokens %0d)", p, allow[p], exp_allow, m_host[p].tok));
         if (prio[p] !== exp_prio) fail($sformatf("prio[%0d] %0d, expected %0d (tokens %0d)", p, prio[p], exp_prio, m_host[p].tok));
@@ -196,6 +198,7 @@ module tb_qos;
                                 host_charge_now[p], 1, 1);
         m_bg[p] = bg_step(m_bg[p], cfg_tok[p].bg_rate, cfg_tok[p].bg_depth, m_bg_pend[p]);
         m_bg_pend[p] = bg_charge_now[p];
+        m_hard[p] = cfg_part[p].hard;
       end
 
       // grant on this cycle's regulator outputs, reported a cycle later

@@ -125,12 +125,25 @@ module svr_qos
   // Grant class per partition
   // ==========================================================================
   // A partition without tokens is still allowed at excess priority unless
-  // it is a hard reservation. The mode is read straight from its register,
-  // so a mode change reaches the next grant. The host buckets leave reset
-  // allowed, because the reset configuration is off.
+  // it is a hard reservation. The mode is registered here, one cycle behind
+  // its register in svr_csr, so that no path runs from svr_csr through this
+  // unit to svr_hif in one cycle. The host buckets leave reset allowed,
+  // because the reset configuration is off.
+  logic [NumPart-1:0] hard_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hard_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumPart; p++) begin
+        hard_q[p] <= csr_qos_part_i[p].hard;
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned p = 0; p < NumPart; p++) begin
-      qos_hif_allow_o[p] = host_ok[p] || !csr_qos_part_i[p].hard;
+      qos_hif_allow_o[p] = host_ok[p] || !hard_q[p];
       qos_hif_prio_o[p]  = host_ok[p] ? PrioShare : PrioExcess;
     end
   end
