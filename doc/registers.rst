@@ -317,8 +317,9 @@ The reset value of ``HIGH`` lies below the 48 write entries that host
 writes may hold, so host writes alone can start a drain. ``PART_WQ`` resets
 to 48, so a single partition can also reach ``HIGH`` on its own.
 
-``MDC_ISSUE`` drives ``csr_mdc_eng_every_o`` and takes effect in the cycle
-after the write.
+``MDC_ISSUE`` drives ``csr_mdc_eng_every_o``. The issue stage of
+``svr_mdc`` registers it, so a write takes effect in the second cycle after
+it.
 
 11.8 Tiering and pools
 ----------------------

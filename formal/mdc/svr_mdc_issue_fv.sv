@@ -172,10 +172,21 @@ module svr_mdc_issue_fv
   a_host_first :
   assert property (@(posedge clk_i) !rst_ni || host_wait_q <= CountW'(HostWait));
 
+  // ENG_EVERY as the issue stage holds it, one cycle after its input
+  logic [EngEveryW-1:0] every_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      every_held_q <= '0;
+    end else begin
+      every_held_q <= eng_every_i;
+    end
+  end
+
   a_eng_every :
   assert property (@(posedge clk_i) !rst_ni || !(eng_any && lcmp_valid_i &&
-                                                 eng_every_i > EngEveryW'(1)) ||
-                   since_eng_q >= CountW'(eng_every_i) - 1'b1);
+                                                 every_held_q > EngEveryW'(1)) ||
+                   since_eng_q >= CountW'(every_held_q) - 1'b1);
 
   logic [NumEng+2:0] takes;
 
@@ -217,12 +228,12 @@ module svr_mdc_issue_fv
   logic [   NumEng-1:0][EngWaitW-1:0] eng_wait_q;
 
   always_ff @(posedge clk_i) begin
-    every_q <= eng_every_i;
+    every_q <= every_held_q;
   end
 
-  assign every_same = every_q == eng_every_i;
-  assign eng_wait_max = eng_every_i > EngEveryW'(1) ?
-      EngWaitW'(NumEng) * EngWaitW'(eng_every_i) + 1'b1 - EngWaitW'(EngWaitLess) :
+  assign every_same = every_q == every_held_q;
+  assign eng_wait_max = every_held_q > EngEveryW'(1) ?
+      EngWaitW'(NumEng) * EngWaitW'(every_held_q) + 1'b1 - EngWaitW'(EngWaitLess) :
       EngWaitW'(2 * NumEng + 2 - EngWaitLess);
 
   for (genvar e = 0; e < NumEng; e++) begin : g_wait

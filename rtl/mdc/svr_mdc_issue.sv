@@ -83,6 +83,7 @@ module svr_mdc_issue
   logic                       every_on;
   logic                       eng_slot;
   logic     [  EngEveryW-1:0] since_eng_q;
+  logic     [  EngEveryW-1:0] eng_every_q;
   logic     [   NumOther-1:0] oth_ok;
   logic     [   NumOther-1:0] oth_first;
   logic                       oth_valid;
@@ -147,8 +148,8 @@ module svr_mdc_issue
   assign base_ok = run_q && !tag_busy_i && credit_ok && room_ok;
   assign rp_ok = !may_free(rp_req_i) || free_room;
   assign int_frees = may_free(int_req_i);
-  assign every_on = eng_every_i > EngEveryW'(1);
-  assign eng_slot = every_on ? since_eng_q >= eng_every_i - 1'b1 : int_turn_q;
+  assign every_on = eng_every_q > EngEveryW'(1);
+  assign eng_slot = every_on ? since_eng_q >= eng_every_q - 1'b1 : int_turn_q;
 
   for (genvar e = 0; e < NumEng; e++) begin : g_eng_ok
     assign eng_ok[e] = eng_want_i[e] && (!eng_frees_i[e] || free_room);
@@ -220,6 +221,17 @@ module svr_mdc_issue
       int_turn_q <= 1'b1;
     end else if (oth_take) begin
       int_turn_q <= 1'b0;
+    end
+  end
+
+  // ENG_EVERY is registered here so that the host ready never follows the
+  // register port of svr_csr in the same cycle. Ready is low in the first
+  // cycle after reset, when the reset value would still be in use.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eng_every_q <= '0;
+    end else begin
+      eng_every_q <= eng_every_i;
     end
   end
 

@@ -156,4 +156,8 @@ module svr_mdc_issue_chk
 
 endmodule
 
-bind svr_mdc_issue svr_mdc_issue_chk u_mdc_issue_chk (.*);
+// The checker takes ENG_EVERY as the issue logic holds it, a cycle after svr_csr
+bind svr_mdc_issue svr_mdc_issue_chk u_mdc_issue_chk (
+    .*,
+    .eng_every_i(eng_every_q)
+);

@@ -98,8 +98,9 @@ module svr_qos_chk
 
     // grant class: only a hard partition without tokens is held
     a_held_is_hard :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !qos_hif_allow_o[p] |-> $past(csr_qos_part_i[p].hard) && qos_hif_prio_o[p] == PrioExcess);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !qos_hif_allow_o[p] |-> $past(
+        csr_qos_part_i[p].hard
+    ) && qos_hif_prio_o[p] == PrioExcess);
 
     a_prio_class :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
