@@ -272,7 +272,8 @@ regulator unit test.
 ``make formal-mdc`` proves the issue stage ``svr_mdc_issue`` on its own at
 full size, with every source, the room signals and ``ENG_EVERY`` left free.
 A host operation stays offered until it is taken, which is the one
-assumption. ``abc pdr`` proves the properties below without a depth bound.
+assumption. The issue stage registers ``ENG_EVERY``, so the properties
+take the value of the previous cycle. ``abc pdr`` proves the properties below without a depth bound.
 The same rules run as concurrent assertions in ``svr_mdc_issue_chk`` in every
 test that contains the descriptor cache, and on the harness in Verilator
 with random stimulus.
