@@ -81,10 +81,11 @@ Interface              Type               Flow control   Meaning
 ---------------------
 
 Every downstream request carries a tag (``svr_tag_t``) naming its source and
-index, and a 32-bit context that ``svr_msch`` returns unchanged. Host reads
+index, and a 70-bit context that ``svr_msch`` returns unchanged. Host reads
 and merges use ``svr_rdctx_t`` (class to decode, and for the compressed tier
 the byte offset and beat). Host writes use ``svr_wrctx_t`` (the descriptor
-line to poison on a write error). ``svr_mdc`` uses the index for its MSHR or
+line to poison on a write error, and the partition, region, page index and
+line that the error log reports). ``svr_mdc`` uses the index for its MSHR or
 write-back buffer entry.
 
 2.2 Scheduler entries
