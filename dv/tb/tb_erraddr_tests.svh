@@ -101,11 +101,18 @@
     end
   endtask
 
-  // The stimulus itself must have reached the memory port
-  function automatic void erraddr_failed_access(string what, longint unsigned addr);
-    foreach (erraddr_slverr[k]) if (erraddr_slverr[k] == addr) return;
-    fail($sformatf("%s: no memory-port access to 0x%09h was answered SLVERR", what, addr));
-  endfunction
+  // The stimulus itself must reach the memory port. A host write can wait in
+  // the scheduler's write queue until the age limit, long after the host port
+  // is quiet.
+  task automatic erraddr_failed_access(string what, longint unsigned addr);
+    longint unsigned start = cycle;
+    forever begin
+      foreach (erraddr_slverr[k]) if (erraddr_slverr[k] == addr) return;
+      if (cycle - start > longint'(ErrLogWait))
+        fail($sformatf("%s: no memory-port access to 0x%09h was answered SLVERR", what, addr));
+      clocks(16);
+    end
+  endtask
 
   function automatic longint unsigned erraddr_first_failed(string what);
     if (erraddr_slverr.size() == 0) fail($sformatf("%s: no memory-port access answered SLVERR", what));
@@ -181,8 +188,9 @@
   // descriptor in DRAM after a flush
   task automatic erraddr_tier_frame(int page, output longint unsigned frame);
     bit [511:0] desc;
-    quiesce();
+    long_quiet();
     flush_descriptors();
+    long_quiet();
     desc = dram_desc(ErrTierRgn, page);
     if (svr_dpi_desc_get(desc, SvrDfTier, 0) != 1)
       fail($sformatf("tiered page %0d holds no frame: %s", page, svr_dpi_desc_str(desc)));
@@ -286,7 +294,7 @@
                    erraddr_rel(1, 9));
 
     write_line(ErrCipPart, host_addr(ErrCipRgn, 2, 4), random_line(rng));
-    quiesce();
+    long_quiet();
     erraddr_rearm();
     u_ddr.inject_error(1'b0, longint'(data_addr(ErrCipRgn, 2, 4)), 1);
     read_line(ErrCipPart, host_addr(ErrCipRgn, 2, 4));
