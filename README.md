@@ -180,7 +180,7 @@ run of this release, or of the previous one where it was not run again.
 
 | Unit | Cells | Worst setup slack | Measured by |
 |---|---|---|---|
-| `svr_lcmp` | 19,459 | +834.2 ps (previous release) | `make synth-unit UNIT=lcmp` |
+| `svr_lcmp`, registered ready and skid register behind stage 3, layout sizes | 26,160 | +593.0 ps (stage 3 class register through the packer and the skid select to the store output, against the 1,086 ps link budget) | `SVR_LAYOUT=1 make synth-unit UNIT=lcmp` |
 | `svr_csr` | 72,971 | +296.4 ps (previous release; the watermark reset values changed since) | `make synth-unit UNIT=csr` |
 | `svr_ldec`, assembly space of three 128-entry regions for 32 copy slots per engine | 71,508 | +566.4 ps (return register through the 384-entry held-bit select into an assembly macro's write enable) | `make synth-unit UNIT=ldec` |
 | `svr_qos`, per-line background bucket | 24,389 | +502.1 ps (charge input into the per-partition sum register) | `make synth-unit UNIT=qos` |
