@@ -806,8 +806,8 @@ Every ring fill and spill is charged to the background bucket of the ring's
 partition as one line. Every downstream access of a move (copy reads and writes, and
 descriptor, stack and ring traffic of the tiering units) is counted in
 ``CNT_p_BG_LINES`` of the page's owner, and so are stack and ring accesses
-of the partition. A change of a bucket or a mode takes effect at the next
-grant.
+of the partition. A change of a bucket or a mode takes effect at the first
+grant from the second cycle after the write.
 
 12.6 Free-list stacks and sweep rings
 -------------------------------------

@@ -159,7 +159,29 @@ Every error reported by a unit or by a refused command sets bit *code* of
 ``ERR_STATUS`` and increments ``ERR_COUNT``, which stops at 0xFFFFFFFF.
 Several errors can be reported in one cycle, and all of them are counted.
 A write to ``ERR_COUNT`` clears it, and errors reported in the cycle of the
-write are counted after the clear.
+write are counted after the clear. The following table gives the counts of
+one event.
+
+============  =================================================================
+Code          Counts
+============  =================================================================
+1, 5, 6, 13   Once per line
+2             Once per memory-port write answered SLVERR, so a merged write
+              counts once and a compressed line written as two beats twice
+3             Once for the fetch and once per request answered SLVERR
+4             Once per failed write-back
+7, 8          Once per burst
+9             Once per refused command or write
+10            Once per stack that stops
+11            Once per failed ring transfer
+12            Once per move
+============  =================================================================
+
+Some stack and ring errors are not reported, although the stack still
+stops and the ring entries are still lost: a stack error of a second stack
+in the cycle of the first, a stack error that finds the allocator's
+four-entry error queue of its pool full, and a ring error that arrives
+while an earlier one waits to be reported.
 
 ``ERR_LOG`` captures the first error while its valid bit is clear. When
 several errors arrive in one cycle, one is captured, in this order of
@@ -258,7 +280,8 @@ that the walk range does not wrap past line 2^30 − 1.
 Partition *p* has the following registers at 0x0400 + 0x40·*p* + offset.
 The tracker, MSHR and write-queue limits drive ``csr_part_o``, the token
 registers drive ``csr_part_tok_o`` and the frame, chunk and ring registers
-drive ``csr_part_pool_o``. Every register takes effect at once.
+drive ``csr_part_pool_o``. Every register takes effect at once, except
+``PART_MODE``, which the regulator registers first (section 12.5).
 
 ======  ================  ======  ===========  =================================================
 Offset  Register          Bits    Reset        Field
