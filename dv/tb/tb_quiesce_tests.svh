@@ -201,15 +201,17 @@
   // ==========================================================================
   // Ring write error leaving pages unnamed
   // ==========================================================================
-  // 120 first writes fill the first eight ring lines with the sweep off, so
-  // whatever the ring keeps on chip, entries reach DRAM and are lost there.
-  // The sweep then demotes the pages its ring still names and must end with
-  // the unnamed pages above the high watermark.
+  // 120 first writes with the sweep off fill ring lines 0 to 7. Writes of
+  // lines 2 to 5 fail, so unless the ring keeps 96 entries on chip, entries
+  // are lost there and later ones come back by fills. The sweep then demotes
+  // the pages its ring still names and must end with the unnamed pages
+  // above the high watermark.
   localparam int RingErrPages = 120;
-  localparam int RingErrLines = 8;
+  localparam int RingErrFirst = 2;
+  localparam int RingErrLines = 4;
 
   task automatic test_quiesce_ring_err();
-    longint unsigned ring_line = 64'(QuiesceRing) << 12;
+    longint unsigned ring_line = (64'(QuiesceRing) << 12) + 64 * RingErrFirst;
     int unsigned     value;
     int unsigned     addr_lo;
     int unsigned     addr_hi;
@@ -232,6 +234,8 @@
     long_quiet();
     if (quiesce_ring_writes == 0) fail($sformatf("%0d first writes made no ring write", RingErrPages));
     if (quiesce_ring_errors == 0) fail("no ring write was answered SLVERR");
+    $display("MEASURE tb_quiesce_ring_err: %0d ring writes, %0d answered SLVERR",
+             quiesce_ring_writes, quiesce_ring_errors);
 
     // error log, 9 and 11.4
     csr_read(SVR_ERR_STATUS, value);
@@ -256,8 +260,7 @@
     tier_sweep(QuiescePart, QuiesceHigh, QuiesceLow);
     quiesce_rest("sweep after ring write errors", cycle, 1'b1);
     cnt_frames(QuiescePart, frames);
-    $display("MEASURE tb_quiesce_ring_err: %0d ring writes, %0d answered SLVERR, %0d frames left",
-             quiesce_ring_writes, quiesce_ring_errors, frames);
+    $display("MEASURE tb_quiesce_ring_err: %0d frames left after the sweep", frames);
     if (frames <= QuiesceHigh)
       fail($sformatf("only %0d frames left after the sweep, the case was not reached", frames));
     read_pages(8);
