@@ -11,6 +11,7 @@ module svr_msch_alloc #(
     input  logic            take_i,
     input  logic [Size-1:0] release_i,
     output logic            avail_o,
+    output logic            avail_next_o,
     output logic [IdxW-1:0] idx_o
 );
 
@@ -24,9 +25,10 @@ module svr_msch_alloc #(
   logic [IdxW-1:0] second_idx;
   logic            take;
 
-  assign take    = take_i && cand_valid_q;
-  assign avail_o = cand_valid_q;
-  assign idx_o   = cand_q;
+  assign take         = take_i && cand_valid_q;
+  assign avail_o      = cand_valid_q;
+  assign avail_next_o = take ? second_valid : cand_valid_q || first_valid;
+  assign idx_o        = cand_q;
 
   // ==========================================================================
   // Next candidate

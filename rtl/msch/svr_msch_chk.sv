@@ -10,8 +10,10 @@ module svr_msch_chk
     input logic                 clk_i,
     input logic                 rst_ni,
     input logic [NumShared-1:0] shared_wait,
+    input logic [NumShared-1:0] shared_valid,
     input logic [NumShared-1:0] shared_ready,
     input logic [NumClient-1:0] shared_accept,
+    input logic [NumClient-1:0] lane_can,
     input logic [  SharedW-1:0] shared_next,
     input logic                 shared_next_valid,
     input logic [  SharedW-1:0] shared_owner,
@@ -107,17 +109,33 @@ module svr_msch_chk
   // ==========================================================================
   // Client handshakes
   // ==========================================================================
-  // A host write holds a credit, so it never waits for an entry.
-  a_host_write_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ldec_msch_valid_i && ldec_msch_write_i |-> ldec_msch_ready_o);
+  // Ready is registered before the request is seen, so every accepted
+  // request must find an entry of its own type.
+  for (genvar c = 0; c < NumClient; c++) begin : g_accept
+    a_accept_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) shared_accept[c] |-> lane_can[c]);
+  end
 
-  // An engine keeps at most RdqEngNum copy reads in flight, so its part of
-  // the host lane always has an entry.
-  a_copy_read_ready :
+  // A host write holds a credit, and an engine keeps at most RdqEngNum copy
+  // reads in flight, so neither lacks an entry. Either one is refused only
+  // in its first cycle, while the host reads hold their whole range.
+  a_host_write_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ldec_msch_valid_i && !ldec_msch_write_i && ldec_msch_req_i.tag.src == SrcCopyRd
-      |-> ldec_msch_ready_o);
+    ldec_msch_valid_i && !ldec_msch_ready_o
+      && (ldec_msch_write_i || ldec_msch_req_i.tag.src == SrcCopyRd)
+      |=> ldec_msch_ready_o);
+
+  a_host_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ldec_msch_valid_i && (ldec_msch_write_i || ldec_msch_req_i.tag.src == SrcCopyRd)
+      |-> lane_can[ClientHost]);
+
+  // A request refused twice in a row lacks an entry of its own type, or
+  // its lane does not own the shared port.
+  a_host_refused_twice :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ldec_msch_valid_i && !ldec_msch_ready_o ##1 ldec_msch_valid_i && !ldec_msch_ready_o
+      |-> !lane_can[ClientHost]);
 
   // A copy read names an engine, a destination write on the repack port
   // names one of the repack engines, and one on the tier port the tier engine.
@@ -148,10 +166,6 @@ module svr_msch_chk
   a_rpk_no_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rpk_msch_valid_i |-> rpk_msch_write_i);
 
-  a_rpk_read_refused :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rpk_msch_valid_i && !rpk_msch_write_i |-> !rpk_msch_ready_o);
-
   // The clients other than the host share one port, so at most one of
   // them is accepted in a cycle.
   a_shared_port_one :
@@ -174,6 +188,11 @@ module svr_msch_chk
 
     a_shared_ready_owner :
     assert property (@(posedge clk_i) disable iff (!rst_ni) shared_ready[k] |-> shared_owner == k);
+
+    a_shared_refused_twice :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      shared_valid[k] && !shared_ready[k] ##1 shared_valid[k] && !shared_ready[k]
+        |-> !lane_can[k+1] || shared_owner != k);
   end
 
   a_no_x_client :
@@ -561,8 +580,10 @@ bind svr_msch svr_msch_chk u_svr_msch_chk (
     .clk_i                   (clk_i),
     .rst_ni                  (rst_ni),
     .shared_wait             (u_enq.shared_wait),
+    .shared_valid            (u_enq.valid_i[NumClient-1:1]),
     .shared_ready            (u_enq.ready_o[NumClient-1:1]),
     .shared_accept           (u_enq.accept),
+    .lane_can                (u_enq.can),
     .shared_next             (u_enq.shared_gnt_idx),
     .shared_next_valid       (u_enq.shared_gnt_valid),
     .shared_owner            (u_enq.owner_q),

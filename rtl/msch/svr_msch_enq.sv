@@ -20,12 +20,15 @@ module svr_msch_enq
 
     // allocation
     input  logic [NumRdAlloc-1:0]             rd_avail_i,
+    input  logic [NumRdAlloc-1:0]             rd_avail_next_i,
     input  logic [NumRdAlloc-1:0][RdIdxW-1:0] rd_alloc_idx_i,
     output logic [NumRdAlloc-1:0]             rd_take_o,
     input  logic [ NumClient-1:0]             wr_avail_i,
+    input  logic [ NumClient-1:0]             wr_avail_next_i,
     input  logic [ NumClient-1:0][WrIdxW-1:0] wr_alloc_idx_i,
     output logic [ NumClient-1:0]             wr_take_o,
     input  logic [    NumEng-1:0]             post_room_i,
+    input  logic [    NumEng-1:0]             post_room_next_i,
     output logic [    NumEng-1:0]             post_accept_o,
 
     // stage E1 address compare
@@ -87,13 +90,15 @@ module svr_msch_enq
   // Reads wait only for an entry of their own client, and a copy read only
   // for an entry of its engine's lane. A host write always finds one because
   // it holds a credit, which the checker asserts. A destination write also
-  // waits while its engine has EngPostMax writes open. Ready is gated by the
-  // reset so that nothing is taken while the unit is held.
+  // waits while its engine has EngPostMax writes open.
   logic [NumClient-1:0]             can;
+  logic [NumClient-1:0]             can_next;
+  logic [NumClient-1:0]             lane_next;
   logic [NumClient-1:0]             post;
   logic [NumClient-1:0][  EngW-1:0] post_eng;
   logic [NumClient-1:0][RdIdxW-1:0] e0_rd_idx;
   logic [NumClient-1:0]             accept;
+  logic [NumClient-1:0]             ready_q;
 
   always_comb begin
     for (int c = 0; c < NumClient; c++) begin
@@ -108,19 +113,43 @@ module svr_msch_enq
     end
   end
 
+  // the same in the next cycle, for a request held unchanged
+  always_comb begin
+    for (int c = 0; c < NumClient; c++) begin
+      logic wr_ok_next;
+      wr_ok_next  = wr_avail_next_i[c] && (!post[c] || post_room_next_i[post_eng[c]]);
+      can_next[c] = req_i[c].write ? wr_ok_next : rd_avail_next_i[rd_alloc_of(c, req_i[c].tag)];
+    end
+  end
+
+  // Entries of every type that a lane sends, free in the next cycle. The
+  // ldec lane counts its host reads only, because its writes hold credits
+  // and its copy reads their engine's lane.
+  always_comb begin
+    lane_next[ClientHost] = rd_avail_next_i[ClientHost];
+    for (int c = 1; c < NumClient; c++) begin
+      lane_next[c] = wr_avail_next_i[c] && (RdSize[c] == 0 || rd_avail_next_i[c]);
+      for (int e = 0; e < NumEng; e++) begin
+        if (lane_posts(c, e)) begin
+          lane_next[c] &= post_room_next_i[e];
+        end
+      end
+    end
+  end
+
   // The clients other than the host share the second port, which is owned
   // by one of them at a time. The owner is chosen a cycle ahead among the
   // clients left waiting with their own resources free, and otherwise stays,
-  // so a client that streams alone keeps the port. Ready thus depends on
-  // the registered owner and the client's own request only, never on the
-  // valid of another client. A waiting request stays valid and its resources
-  // only grow until it is taken, so the new owner is accepted at once.
+  // so a client that streams alone keeps the port. A waiting request stays
+  // valid and its resources only grow until it is taken, so the new owner
+  // is accepted at once.
   logic [NumShared-1:0] shared_wait;
   /* verilator lint_off UNUSEDSIGNAL */  // the owner keeps the index
   logic [NumShared-1:0] shared_gnt;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [  SharedW-1:0] shared_gnt_idx;
   logic                 shared_gnt_valid;
+  logic [  SharedW-1:0] owner_next;
   logic [  SharedW-1:0] owner_q;
 
   svr_rr_arb #(
@@ -135,23 +164,21 @@ module svr_msch_enq
       .gnt_valid_o(shared_gnt_valid)
   );
 
+  assign owner_next = shared_gnt_valid ? shared_gnt_idx : owner_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owner_q <= '0;
-    end else if (shared_gnt_valid) begin
-      owner_q <= shared_gnt_idx;
+    end else begin
+      owner_q <= owner_next;
     end
   end
 
   always_comb begin
-    rd_take_o           = '0;
-    post_accept_o       = '0;
-    ready_o[ClientHost] = rst_ni && can[ClientHost];
-    for (int c = 1; c < NumClient; c++) begin
-      ready_o[c] = rst_ni && owner_q == SharedW'(c - 1) && can[c];
-    end
+    rd_take_o     = '0;
+    post_accept_o = '0;
     for (int c = 0; c < NumClient; c++) begin
-      accept[c]    = valid_i[c] && ready_o[c];
+      accept[c]    = valid_i[c] && ready_q[c];
       wr_take_o[c] = accept[c] && req_i[c].write;
       if (accept[c] && !req_i[c].write) begin
         rd_take_o[rd_alloc_of(c, req_i[c].tag)] = 1'b1;
@@ -164,6 +191,25 @@ module svr_msch_enq
       shared_wait[k] = valid_i[k+1] && can[k+1] && !accept[k+1];
     end
   end
+
+  // Ready is a flop, so no client input reaches it in the same cycle. A
+  // refused request is held unchanged, so the next cycle's ready looks at
+  // the entries of its own type. Any other next request may be of every
+  // type that its lane sends.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+    end else begin
+      ready_q[ClientHost] <= valid_i[ClientHost] && !accept[ClientHost]
+          ? can_next[ClientHost] : lane_next[ClientHost];
+      for (int c = 1; c < NumClient; c++) begin
+        ready_q[c] <= owner_next == SharedW'(c - 1)
+            && (valid_i[c] && !accept[c] ? can_next[c] : lane_next[c]);
+      end
+    end
+  end
+
+  assign ready_o = ready_q;
 
   // Only the host port carries its line to stage E3, where it may merge.
   // The other clients store their line at acceptance.

@@ -119,6 +119,11 @@ package svr_msch_pkg;
         || (client == ClientRpk && src == SrcRpk));
   endfunction
 
+  // Lane that carries the destination writes of an engine
+  function automatic logic lane_posts(input int unsigned client, input int unsigned eng);
+    return eng == EngTier ? client == ClientTier : client == ClientRpk;
+  endfunction
+
   function automatic logic in_range(input int unsigned idx, input int unsigned base,
                                     input int unsigned size);
     return idx >= base && idx < base + size;

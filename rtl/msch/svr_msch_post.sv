@@ -34,6 +34,7 @@ module svr_msch_post
     // destination writes accepted and not yet answered, per engine
     input  logic [NumEng-1:0]               accept_i,
     output logic [NumEng-1:0]               room_o,
+    output logic [NumEng-1:0]               room_next_o,
     output logic [NumEng-1:0][PostPtrW-1:0] open_o
 );
 
@@ -76,6 +77,15 @@ module svr_msch_post
 
   assign room_o = room_q;
   assign open_o = open_q;
+
+  // room in the next cycle, for the registered lane ready
+  always_comb begin
+    for (int e = 0; e < NumEng; e++) begin
+      logic answer;
+      answer = answer_q && answer_eng_q == EngW'(e);
+      room_next_o[e] = open_q[e] + PostPtrW'(accept_i[e]) < PostPtrW'(EngPostMax) + PostPtrW'(answer);
+    end
+  end
 
   // ==========================================================================
   // One FIFO per engine

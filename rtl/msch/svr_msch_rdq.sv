@@ -15,6 +15,7 @@ module svr_msch_rdq
     input  logic [NumRdAlloc-1:0]             alloc_take_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [NumRdAlloc-1:0]             alloc_avail_o,
+    output logic [NumRdAlloc-1:0]             alloc_avail_next_o,
     output logic [NumRdAlloc-1:0][RdIdxW-1:0] alloc_idx_o,
 
     // address compare for the lanes in stage E1
@@ -135,8 +136,9 @@ module svr_msch_rdq
     localparam int unsigned Base = rd_alloc_base(a);
 
     if (Size == 0) begin : g_none
-      assign alloc_avail_o[a] = 1'b0;
-      assign alloc_idx_o[a]   = '0;
+      assign alloc_avail_o[a]      = 1'b0;
+      assign alloc_avail_next_o[a] = 1'b0;
+      assign alloc_idx_o[a]        = '0;
     end else begin : g_range
       localparam int unsigned LocalW = Size > 1 ? $clog2(Size) : 1;
 
@@ -145,12 +147,13 @@ module svr_msch_rdq
       svr_msch_alloc #(
           .Size(Size)
       ) u_alloc (
-          .clk_i    (clk_i),
-          .rst_ni   (rst_ni),
-          .take_i   (alloc_take_i[a]),
-          .release_i(done_vec[Base+:Size]),
-          .avail_o  (alloc_avail_o[a]),
-          .idx_o    (local_idx)
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .take_i      (alloc_take_i[a]),
+          .release_i   (done_vec[Base+:Size]),
+          .avail_o     (alloc_avail_o[a]),
+          .avail_next_o(alloc_avail_next_o[a]),
+          .idx_o       (local_idx)
       );
 
       assign alloc_idx_o[a] = RdIdxW'(Base + int'(local_idx));

@@ -13,6 +13,7 @@ module svr_msch_wrq
     // allocation
     input  logic [NumClient-1:0]             alloc_take_i,
     output logic [NumClient-1:0]             alloc_avail_o,
+    output logic [NumClient-1:0]             alloc_avail_next_o,
     output logic [NumClient-1:0][WrIdxW-1:0] alloc_idx_o,
 
     // address compare for the lanes in stage E1
@@ -209,12 +210,13 @@ module svr_msch_wrq
     svr_msch_alloc #(
         .Size(WrSize[c])
     ) u_alloc (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .take_i   (alloc_take_i[c]),
-        .release_i(release_vec),
-        .avail_o  (alloc_avail_o[c]),
-        .idx_o    (local_idx)
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .take_i      (alloc_take_i[c]),
+        .release_i   (release_vec),
+        .avail_o     (alloc_avail_o[c]),
+        .avail_next_o(alloc_avail_next_o[c]),
+        .idx_o       (local_idx)
     );
 
     assign alloc_idx_o[c]       = WrIdxW'(int'(WrBase[c]) + int'(local_idx));
