@@ -9,7 +9,7 @@ MSCH_TESTS := msch_random msch_backpressure msch_fwd msch_merge msch_watermark m
               msch_post_order msch_post_merge msch_post_hold msch_post_slverr msch_post_full \
               msch_post_ring \
               msch_copy_lanes \
-              msch_excess_rr
+              msch_excess_rr msch_ready_flops
 MSCH_SRC   := $(shell cat rtl/svr_common.f rtl/svr_msch.f) \
               $(shell cat rtl/svr_common_chk.f rtl/svr_msch_chk.f) \
               dv/common/svr_ddr_model.sv dv/msch/tb_msch.sv

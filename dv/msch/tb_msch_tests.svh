@@ -11,40 +11,75 @@
   int  shared_waits;
   int  shared_wait[NumClient];   // cycles a shared client with room has waited
   int  wr_open_max     [NumClient];
+  bit  refused_before  [NumClient];  // the request was refused in the previous cycle
+  bit  lane_full_before[NumClient];
+  int  lane_refusals;                // first-cycle refusals for a full range of another type
+  int  since_reset;
 
-  // A lane is refused only when the entries of its own range are all held
+  // A range of the lane is full. The ldec lane counts its host reads only.
+  function automatic bit lane_full(int c);
+    int copies = 0;
+    if (c == Host) begin
+      foreach (copy_open[e]) copies += copy_open[e];
+      return open_cnt[Host][0] - copies >= int'(RdqHostMax);
+    end
+    if (RdEntries[c] > 0 && open_cnt[c][0] >= int'(RdEntries[c])) return 1'b1;
+    if (open_cnt[c][1] >= int'(WrEntries[c])) return 1'b1;
+    for (int e = 0; e < NumEng; e++) begin
+      if ((e == EngTier ? Tier : Rpk) == c && post_open[e] >= int'(EngPostMax)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A lane is refused only when the entries of its own range are all held,
+  // or in the first cycle of a request while any range of the lane is full.
+  // Ready is registered, so it is low in the first cycle after reset. The
+  // counts here lag the entries by a cycle, so a range full in the previous
+  // cycle counts as well.
   always @(posedge clk) begin
-    if (rst_n) begin
-      if (cl_valid[Host] && !cl_ready[Host]) begin
-        if (cl_req[Host].write) fail("host write refused");
-        host_rd_stalled = 1'b1;
-      end
+    if (!rst_n) begin
+      since_reset      = 0;
+      refused_before   = '{default: 1'b0};
+      lane_full_before = '{default: 1'b0};
+    end else begin
       for (int c = 0; c < NumClient; c++) begin
         // The clients other than the host share one port, whose owner is
         // chosen a cycle ahead among the waiting clients in turn, so a client
         // with room waits at most one cycle per shared client.
         bit held;
-        held = 1'b0;
+        bit refused;
+        bit full;
+        held    = 1'b0;
+        refused = cl_valid[c] && !cl_ready[c];
+        full    = lane_full(c) || lane_full_before[c];
         // a destination write may also wait for its engine's open writes
-        if (cl_valid[c] && !cl_ready[c]) begin
+        if (refused && since_reset > 0) begin
           bit range_held;
           range_held = cl_req[c].write ? open_cnt[c][1] >= int'(WrEntries[c])
                                        : open_cnt[c][0] >= int'(RdEntries[c]);
+          if (c == Host && !cl_req[c].write) host_rd_stalled = 1'b1;
           if (is_posted(c, cl_req[c]) && post_open[eng_of(c, cl_req[c])] >= int'(EngPostMax)) begin
             post_refused[eng_of(c, cl_req[c])] = 1'b1;
-          end else if (range_held) begin
+          end else if (range_held && (c != Host || !cl_req[c].write)) begin
             if (cl_req[c].write) wr_refused[c] = 1'b1;
+          end else if (!refused_before[c] && full) begin
+            lane_refusals++;
           end else if (c != Host && shared_wait[c] < NumClient - 1) begin
             held = 1'b1;
             shared_waits++;
+          end else if (c == Host && cl_req[c].write) begin
+            fail("host write refused");
           end else begin
             fail($sformatf("client %0d request refused with %0d reads and %0d writes open", c,
                            open_cnt[c][0], open_cnt[c][1]));
           end
         end
-        shared_wait[c] = held ? shared_wait[c] + 1 : 0;
+        shared_wait[c]      = held ? shared_wait[c] + 1 : 0;
+        refused_before[c]   = refused;
+        lane_full_before[c] = lane_full(c);
         if (open_cnt[c][1] > wr_open_max[c]) wr_open_max[c] = open_cnt[c][1];
       end
+      since_reset++;
       if (cl_valid[Mdc] && cl_ready[Mdc] && open_cnt[Host][0] >= int'(RdqHostMax)) begin
         mdc_taken_while_host_full = 1'b1;
       end
@@ -65,8 +100,10 @@
   endfunction
 
   function automatic void report(string what);
-    $display("%s: %s: %0d reads, %0d writes, max latency %0d, bound %0d, forwarded %0d",
-             test_name, what, reads_done, writes_done, max_latency, bound_base(), forwarded);
+    $display("%s: %s: %0d cycles, %0d reads, %0d writes, max latency %0d, bound %0d, fwd %0d",
+             test_name, what, cycle, reads_done, writes_done, max_latency, bound_base(), forwarded);
+    $display("%s: %0d first-cycle refusals while another range of the lane was full", test_name,
+             lane_refusals);
   endfunction
 
   // ==========================================================================
@@ -1164,6 +1201,68 @@
     report("excess round robin");
   endtask
 
+  // Every ready comes from flops. Halfway through each cycle every lane is
+  // offered the other request type, then nothing, and every ready must stay
+  // as it was. The inputs are restored before the next edge, so the traffic
+  // itself runs unchanged. Slow answers fill the ranges, so that the types
+  // of a lane differ in room.
+  task automatic test_ready_flops();
+    bit probing;
+    int probes;
+    int split;
+    u_ddr.set_latency(300);
+    latency = 300;
+    ready_k = 2;
+    gen_random(3000, 24);
+    probing = 1'b1;
+    probes  = 0;
+    split   = 0;
+    fork
+      begin
+        while (probing) begin
+          logic       [NumClient-1:0] seen;
+          logic       [NumClient-1:0] valid_saved;
+          svr_dreq_t  [NumClient-1:0] req_saved;
+          @(posedge clk);
+          #2;
+          if (!rst_n) continue;
+          seen        = cl_ready;
+          valid_saved = cl_valid;
+          req_saved   = cl_req;
+          for (int c = 0; c < NumClient; c++) begin
+            if (lane_full(c)) split++;
+            cl_valid[c]       = 1'b1;
+            cl_req[c].write   = !req_saved[c].write;
+            if (c == Host) begin
+              cl_req[c].tag.src = cl_req[c].write ? SrcHostWr : SrcCopyRd;
+              cl_req[c].tag.idx[CopyIdxW-1-:EngW] = '0;
+            end
+          end
+          #1;
+          if (cl_ready !== seen) begin
+            fail($sformatf("ready %b became %b with the other request types", seen, cl_ready));
+          end
+          cl_valid = '0;
+          #1;
+          if (cl_ready !== seen) begin
+            fail($sformatf("ready %b became %b with no request valid", seen, cl_ready));
+          end
+          cl_valid = valid_saved;
+          cl_req   = req_saved;
+          probes++;
+        end
+      end
+      begin
+        wait_idle(100000);
+        probing = 1'b0;
+      end
+    join
+    check_image();
+    $display("%s: %0d probes, %0d lane-cycles with a full range", test_name, probes, split);
+    if (split < 1000) fail("ranges were too seldom full for the probe to tell");
+    report("ready from flops");
+  endtask
+
   // ==========================================================================
   // Test processes
   // ==========================================================================
@@ -1227,6 +1326,7 @@
   `SVR_MSCH_TEST("msch_post_ring",    test_post_ring())
   `SVR_MSCH_TEST("msch_copy_lanes",   test_copy_lanes())
   `SVR_MSCH_TEST("msch_excess_rr",    test_excess_rr())
+  `SVR_MSCH_TEST("msch_ready_flops",  test_ready_flops())
   `SVR_MSCH_TEST("msch_aw_w", begin
       aw_waits_w = 1'b1;
       test_random(2000);
