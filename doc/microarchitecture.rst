@@ -196,27 +196,50 @@ A copy read (tag source ``SrcCopyRd``) takes an entry of its engine's lane
 in the ``ldec`` range, and never a host read entry. The engine is the field
 in the top ``EngW`` bits of the ``CopyIdxW``-bit copy index of the tag.
 Each engine keeps at most ``RdqEngNum`` copy reads in flight, so its lane
-always has an entry, and the checker asserts that a copy read is never
-refused. The engine lanes hold a write entry only until
-the W handshake of a destination write (section 4.5), so three entries
-each cover the writes still queued.
+always has an entry, and the checker asserts that a copy read always
+finds one. The engine lanes hold a write entry only until the W handshake
+of a destination write (section 4.5), so three entries each cover the
+writes still queued.
 
-The ``ldec`` lane's ready is low only for a request that finds every entry
-of its range and type held. The other four lanes share the second port,
-which one of them owns at a time. A lane's ready is high when it owns the
-port and its own entry is free, so it depends on the registered owner and
-the lane's own request, and never on another lane's valid. The owner for
-the next cycle is chosen round-robin among the lanes left waiting with
-their entries free, and otherwise stays, so a lane that streams alone keeps
-the port. A waiting request stays valid and its entries only free up, so
-the new owner is taken in its first cycle. A request therefore waits at
-most 4 cycles for the port and never for another client's entries. The
-checker asserts that an owner chosen for a waiting lane is accepted in the
-next cycle. A destination
-write also waits while its engine has ``EngPostMax`` writes open (section
-4.5). The ``rpk`` lane has no read entries, so its ready is low for a read,
-and the checker asserts that it never presents one. A host write always
-finds an entry because ``svr_hif`` sends it only with a credit.
+Every lane's ready is a flop with an asynchronous reset, so no lane input
+reaches a ready in the same cycle. Ready is low in reset and in the first
+cycle after it. Because ready is set before the request is seen, it looks a
+cycle ahead at the entries that the request may take. A refused request is
+held unchanged, so while it waits, ready looks at the entries of its own
+type only. Any other request may be of each type that its lane sends, and
+ready then requires a free entry of every one of them, as the following
+table gives.
+
+=========  ==========================================================================
+Lane       Free in the next cycle for the ready of a new request
+=========  ==========================================================================
+``ldec``   a host read entry
+``mdc``    a read entry and a write entry of the range
+``alloc``  a read entry and a write entry of the range
+``tier``   a read entry and a write entry of the range, and room for a destination
+           write of the tier engine
+``rpk``    a write entry of the range, and room for a destination write of each
+           repack engine
+=========  ==========================================================================
+
+The ``ldec`` lane counts only its host read entries, because a host write
+always finds an entry (``svr_hif`` sends it only with a credit) and each
+engine keeps at most ``RdqEngNum`` copy reads in flight. A request that
+meets a full range of another type is refused in its first cycle and taken
+in the next one if its own entry is free. A destination write also waits
+while its engine has ``EngPostMax`` writes open (section 4.5). The ``rpk``
+lane has no read entries and must never present a read.
+
+The other four lanes share the second port, which one of them owns at a
+time, and only the owner's ready can be high. The owner for the next cycle
+is chosen round-robin among the lanes left waiting with an entry of their
+own type free, and otherwise stays, so a lane that streams alone keeps the
+port. A waiting request stays valid and its entries only free up, so the
+new owner is taken in its first cycle. A request therefore waits at most 4
+cycles for the port and never for another client's entries. The checker
+asserts that every accepted request finds an entry of its type, that an
+owner chosen for a waiting lane is accepted in the next cycle, and that a
+request refused twice in a row lacks its own entry or the port.
 
 Every lane has the four ports below, with ``<client>`` one of ``ldec``,
 ``mdc``, ``alloc``, ``tier`` and ``rpk``.

@@ -262,7 +262,8 @@ Scheduler queues, rows,        7             ``msch_random``, ``msch_runs``,    
 watermarks, drain                            ``msch_watermark``, ``msch_drain``,
                                              ``msch_dr6``, ``msch_stream``,
                                              ``msch_lanes``, ``msch_lanes_slow``,
-                                             ``msch_two_beat``, ``msch_aw_w``
+                                             ``msch_two_beat``, ``msch_aw_w``,
+                                             ``msch_ready_flops``
 Read-after-write forwarding,   6.3, 7        ``msch_fwd``, ``msch_fwd_launch``,          ``tb_race``
 merges                                       ``msch_fwd_fair``, ``msch_merge``,
                                              ``msch_merge_stream``
