@@ -20,6 +20,7 @@
   longint unsigned port_aw_count = 0;
   longint unsigned port_w_count  = 0;
   longint unsigned port_b_last   = 0;
+  longint unsigned port_r_last   = 0;
   int              port_mem_reads_open = 0;
   int              port_mem_reads_peak = 0;
   longint unsigned port_mem_w_last = 0;
@@ -29,6 +30,8 @@
   logic [1:0]      port_r_resp[256][$];
   bit              port_r_zero[256][$];
   logic [1:0]      port_b_resp[256][$];
+  longint unsigned port_r_cycle[256][$];
+  longint unsigned port_b_cycle[256][$];
 
   always @(posedge clk) begin
     port_event_t item;
@@ -41,10 +44,13 @@
       if (s_bvalid && s_bready) begin
         port_b_last = cycle;
         port_b_resp[s_bid].push_back(s_bresp);
+        port_b_cycle[s_bid].push_back(cycle);
       end
       if (s_rvalid && s_rready) begin
+        port_r_last = cycle;
         port_r_resp[s_rid].push_back(s_rresp);
         port_r_zero[s_rid].push_back(s_rdata == '0);
+        port_r_cycle[s_rid].push_back(cycle);
       end
 
       if (m_arvalid && m_arready) begin
@@ -83,6 +89,8 @@
       port_r_resp[id].delete();
       port_r_zero[id].delete();
       port_b_resp[id].delete();
+      port_r_cycle[id].delete();
+      port_b_cycle[id].delete();
     end
   endfunction
 
@@ -454,14 +462,50 @@
                      resp));
   endtask
 
+  // A line of the failing page is either queued on the fetch and answered
+  // SLVERR, or was refused and may be answered OKAY after a new fetch
+  function automatic bit port_refetched(longint unsigned desc, longint unsigned failed_at,
+                                        longint unsigned answered);
+    foreach (port_mem_ar_log[i]) begin
+      if (port_mem_ar_log[i].addr == desc && port_mem_ar_log[i].cycle > failed_at
+          && port_mem_ar_log[i].cycle < answered)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic port_expect_failed(int id, bit is_write, int lines, longint unsigned desc,
+                                    longint unsigned failed_at, ref int queued);
+    int answers = is_write ? port_b_resp[id].size() : port_r_resp[id].size();
+    if (answers != (is_write ? 1 : lines))
+      fail($sformatf("ID 0x%02h on the failing page: %0d answers", id, answers));
+    for (int beat = 0; beat < answers; beat++) begin
+      logic [1:0]      resp     = is_write ? port_b_resp[id][beat] : port_r_resp[id][beat];
+      longint unsigned answered = is_write ? port_b_cycle[id][beat] : port_r_cycle[id][beat];
+      if (resp == PortSlverr) begin
+        queued += is_write ? lines : 1;
+        if (!is_write && !port_r_zero[id][beat])
+          fail($sformatf("ID 0x%02h beat %0d: SLVERR with data", id, beat));
+      end else if (resp != PortOkay) begin
+        fail($sformatf("ID 0x%02h beat %0d on the failing page answered %0d", id, beat, resp));
+      end else if (!port_refetched(desc, failed_at, answered)) begin
+        fail($sformatf("ID 0x%02h beat %0d answered OKAY at cycle %0d with no fetch after the failure at %0d",
+                       id, beat, answered, failed_at));
+      end
+    end
+  endtask
+
   task automatic test_port_fetch_fail();
-    longint unsigned fail_desc  = desc_addr(1, PortFailPage);
-    longint unsigned other_desc = desc_addr(1, PortOtherPage);
+    longint unsigned fail_desc;
+    longint unsigned other_desc;
     longint unsigned failed_at;
     longint unsigned other_at;
     longint unsigned state = rng;
+    int              queued = 0;
 
     region_setup(1, SvrModeCip, CipPage, 64, CipFrame, CipDesc);
+    fail_desc  = desc_addr(1, PortFailPage);
+    other_desc = desc_addr(1, PortOtherPage);
     cip_fill_page(1, PortFailPage, KindMixed, state);
     cip_fill_page(1, PortOtherPage, KindMixed, state);
     port_preload_page(1, PortFailPage);
@@ -486,9 +530,9 @@
     failed_at = port_error_cycle(fail_desc);
     other_at  = port_first_read(other_desc);
     if (failed_at == 0) fail("descriptor fetch of the failing page returned no SLVERR");
-    if (port_mem_reads_to(fail_desc, 0) != 1)
+    if (port_mem_reads_to(fail_desc, 0) - port_mem_reads_to(fail_desc, failed_at) != 1)
       fail($sformatf("%0d fetches of the failing descriptor before it failed",
-                     port_mem_reads_to(fail_desc, 0)));
+                     port_mem_reads_to(fail_desc, 0) - port_mem_reads_to(fail_desc, failed_at)));
     if (other_at == 0) fail("refused miss never fetched its descriptor");
     else if (other_at < failed_at)
       fail($sformatf("second fetch at cycle %0d, before the only MSHR of partition 1 was freed at %0d",
@@ -498,10 +542,12 @@
     $display("tb_port_fetch_fail: fetch failed at cycle %0d, refused miss fetched at %0d",
              failed_at, other_at);
 
-    port_expect_read(8'h10, 1, PortSlverr, "read queued on the failed fetch");
-    port_expect_write(8'h11, PortSlverr, "write queued on the failed fetch");
-    port_expect_read(8'h12, 2, PortSlverr, "burst queued on the failed fetch");
-    port_expect_read(8'h15, 1, PortSlverr, "read of partition 2 queued on the failed fetch");
+    port_expect_failed(8'h10, 1'b0, 1, fail_desc, failed_at, queued);
+    port_expect_failed(8'h11, 1'b1, 1, fail_desc, failed_at, queued);
+    port_expect_failed(8'h12, 1'b0, 2, fail_desc, failed_at, queued);
+    port_expect_failed(8'h15, 1'b0, 1, fail_desc, failed_at, queued);
+    $display("tb_port_fetch_fail: %0d of 5 lines of the failing page answered SLVERR", queued);
+    if (queued == 0) fail("no request of the failing page was queued on its fetch");
     port_expect_read(8'h13, 1, PortOkay, "refused read");
     port_expect_write(8'h14, PortOkay, "refused write");
     port_expect_read(8'h16, 2, PortOkay, "refused burst");
@@ -600,7 +646,7 @@
         fail($sformatf("line %0d of the split burst performed %0d times", k,
                        int'(old_written) + int'(new_written)));
     end
-    $display("tb_port_split_burst: page %s the new entry, %0d lines under the old entry, %0d held",
+    $display("tb_port_split_burst: page %0s the new entry, %0d lines under the old entry, %0d held",
              kept ? "inside" : "outside", sent, held);
     if (sent == 0 || held == 0)
       fail($sformatf("burst not split by the hold (%0d lines sent, %0d held)", sent, held));
@@ -629,82 +675,131 @@
 
   int port_drain_worst = 0;
 
-  // Lines of one pattern: pages from the list, lines within a page spread
-  task automatic port_drain_pattern(string label, int index, int parts, int count,
-                                    int pages[], int bound);
-    longint unsigned start;
-    longint unsigned slot_seen[longint unsigned];
+  // A home slot holds a line once its stored bytes match: the raw line in
+  // bypass, the natural encoding in compress in place
+  function automatic bit port_slot_holds(int index, longint unsigned slot, logic [511:0] value);
+    bit [511:0] stored;
+    bit [511:0] payload;
+    int         cls;
+    u_ddr.backdoor_read(longint'(slot), stored);
+    if (regions[index].mode == SvrModeBypass) return stored == value;
+    cls = svr_dpi_encode(value, payload);
+    for (int lane = 0; lane < 8 * cls; lane++) begin
+      if (stored[8*lane+:8] != payload[8*lane+:8]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Each line of the pattern is written rounds times, with reads of pages
+  // that the pattern does not write in between
+  task automatic port_drain_pattern(string label, int index, int parts, int count, int rounds,
+                                    int reads, int pages[], int bound);
+    logic [511:0]    last_value[longint unsigned];
     longint unsigned last_issue = 0;
-    longint unsigned expected[$];
+    longint unsigned quiet_from;
     int              drain;
     int              guard = 0;
     int              missing;
 
     quiesce();
     port_clear_logs();
-    start = cycle;
-    for (int k = 0; k < count; k++) begin
-      int              page = pages[k % pages.size()];
-      int              line = (k / pages.size()) * 3 % PageLines;
-      logic [511:0]    value = port_line_in(1, 8);
-      write_line(k % parts, host_addr(index, page, line), value, '1);
-      expected.push_back(data_addr(index, page, line));
+    for (int round = 0; round < rounds; round++) begin
+      for (int k = 0; k < count; k++) begin
+        int           page = pages[k % pages.size()];
+        int           line = (k / pages.size()) * 3 % PageLines;
+        logic [511:0] value = port_line_in(1, 8);
+        write_line(k % parts, host_addr(index, page, line), value, '1);
+        last_value[data_addr(index, page, line)] = value;
+        if (reads > 0 && k % ((count + reads - 1) / reads) == 0)
+          read_line(k % parts, host_addr(index, 100 + k % 16, k % PageLines));
+      end
     end
     while (u_host.total_outstanding() > 0) @(negedge clk);
+    quiet_from = port_b_last > port_r_last ? port_b_last : port_r_last;
 
     // no host traffic from here on
     forever begin
       missing = 0;
-      foreach (expected[i]) if (port_mem_writes_to(expected[i]) == 0) missing++;
+      foreach (last_value[slot]) if (!port_slot_holds(index, slot, last_value[slot])) missing++;
       if (missing == 0 && !m_wvalid && !m_awvalid) break;
       @(negedge clk);
       guard++;
       if (guard > PortDrainLimit) begin
-        fail($sformatf("%s: %0d of %0d writes not issued %0d cycles after the last BRESP", label,
-                       missing, count, PortDrainLimit));
+        fail($sformatf("%s: %0d of %0d lines not in DRAM %0d cycles after the last BRESP", label,
+                       missing, last_value.num(), PortDrainLimit));
         break;
       end
     end
     foreach (port_mem_aw_log[i]) begin
-      foreach (expected[j]) begin
-        if (port_mem_aw_log[i].addr == expected[j] && port_mem_aw_log[i].cycle > last_issue)
-          last_issue = port_mem_aw_log[i].cycle;
-      end
+      if (last_value.exists(port_mem_aw_log[i].addr) && port_mem_aw_log[i].cycle > last_issue)
+        last_issue = port_mem_aw_log[i].cycle;
     end
     if (port_mem_w_last > last_issue) last_issue = port_mem_w_last;
     drain = last_issue > port_b_last ? int'(last_issue - port_b_last) : 0;
     if (drain > port_drain_worst) port_drain_worst = drain;
-    $display("MEASURE tb_port_write_drain %s: %0d writes, last issued %0d cycles after the last BRESP",
-             label, count, drain);
+    $display("MEASURE tb_port_write_drain %s: %0d writes, last issued %0d cycles after the last BRESP, %0d after the last host response",
+             label, count * rounds, drain, last_issue > quiet_from ? int'(last_issue - quiet_from) : 0);
     if (drain > bound)
       fail($sformatf("%s: last write issued %0d cycles after the last BRESP, bound %0d", label,
                      drain, bound));
   endtask
 
   task automatic test_port_write_drain();
-    int bound = 2000;
-    int one_row[]   = '{0, 1};
-    int many_rows[] = '{0, 64, 128, 3, 67, 131, 6, 70};
+    int bound        = 2000;
+    int one_row[]    = '{0, 1};
+    int one_page[]   = '{5};
+    int many_rows[]  = '{0, 64, 128, 3, 67, 131, 6, 70};
     int many_banks[] = '{0, 2, 4, 6, 8, 10, 12, 14, 16, 18, 20, 22};
     if ($value$plusargs("drain_bound=%d", bound))
       $display("tb_port_write_drain: bound set to %0d cycles by plusarg", bound);
     region_setup(0, SvrModeBypass, BypassPage, 132, BypassFrame, 0);
     region_setup(1, SvrModeCip, CipPage, 132, CipFrame, CipDesc);
 
-    port_drain_pattern("bypass, one write", 0, 1, 1, one_row, bound);
-    port_drain_pattern("bypass, one partition, one row, 4 lines", 0, 1, 4, one_row, bound);
-    port_drain_pattern("bypass, one partition, one row, 24 lines", 0, 1, 24, one_row, bound);
-    port_drain_pattern("bypass, one partition, many rows, 40 lines", 0, 1, 40, many_rows, bound);
-    port_drain_pattern("bypass, 8 partitions, many rows, 24 lines", 0, 8, 24, many_rows, bound);
-    port_drain_pattern("bypass, 16 partitions, many banks, 12 lines", 0, 16, 12, many_banks, bound);
-    port_drain_pattern("bypass, 4 partitions, many banks, 60 lines", 0, 4, 60, many_banks, bound);
-    port_drain_pattern("compress in place, one write", 1, 1, 1, one_row, bound);
-    port_drain_pattern("compress in place, one partition, one row, 8 lines", 1, 1, 8, one_row,
+    // memory port at full acceptance
+    port_drain_pattern("bypass, one write", 0, 1, 1, 1, 0, one_row, bound);
+    port_drain_pattern("bypass, one partition, one row, 4 lines", 0, 1, 4, 1, 0, one_row, bound);
+    port_drain_pattern("bypass, one partition, one row, 24 lines", 0, 1, 24, 1, 0, one_row, bound);
+    port_drain_pattern("bypass, one partition, many rows, 40 lines", 0, 1, 40, 1, 0, many_rows,
                        bound);
-    port_drain_pattern("compress in place, 4 partitions, many rows, 30 lines", 1, 4, 30,
+    port_drain_pattern("bypass, 8 partitions, many rows, 24 lines", 0, 8, 24, 1, 0, many_rows,
+                       bound);
+    port_drain_pattern("bypass, 16 partitions, many banks, 12 lines", 0, 16, 12, 1, 0, many_banks,
+                       bound);
+    port_drain_pattern("bypass, 4 partitions, many banks, 60 lines", 0, 4, 60, 1, 0, many_banks,
+                       bound);
+    port_drain_pattern("bypass, one line written 16 times", 0, 1, 1, 16, 0, one_page, bound);
+    port_drain_pattern("bypass, 4 lines written 8 times with reads", 0, 2, 4, 8, 4, one_page,
+                       bound);
+    port_drain_pattern("bypass, 40 lines with 40 reads", 0, 4, 40, 1, 40, many_banks, bound);
+    port_drain_pattern("compress in place, one write", 1, 1, 1, 1, 0, one_row, bound);
+    port_drain_pattern("compress in place, one partition, one row, 8 lines", 1, 1, 8, 1, 0,
+                       one_row, bound);
+    port_drain_pattern("compress in place, 4 partitions, many rows, 30 lines", 1, 4, 30, 1, 0,
                        many_rows, bound);
-    port_drain_pattern("compress in place, 16 partitions, many banks, 7 lines", 1, 16, 7,
+    port_drain_pattern("compress in place, 16 partitions, many banks, 7 lines", 1, 16, 7, 1, 0,
                        many_banks, bound);
+    port_drain_pattern("compress in place, one line written 16 times", 1, 1, 1, 16, 0, one_page,
+                       bound);
+    port_drain_pattern("compress in place, 40 lines with 40 reads", 1, 4, 40, 1, 40, many_banks,
+                       bound);
+
+    // memory port at the limits of the completion bound
+    u_ddr.set_latency(200);
+    u_ddr.set_ready(50, 50, 50);
+    port_drain_pattern("slow memory, bypass, one partition, one row, 48 lines", 0, 1, 48, 1, 0,
+                       one_row, bound);
+    port_drain_pattern("slow memory, bypass, 8 partitions, many rows, 64 lines", 0, 8, 64, 1, 0,
+                       many_rows, bound);
+    port_drain_pattern("slow memory, bypass, one line written 16 times", 0, 1, 1, 16, 0, one_page,
+                       bound);
+    port_drain_pattern("slow memory, bypass, 40 lines with 40 reads", 0, 4, 40, 1, 40, many_banks,
+                       bound);
+    port_drain_pattern("slow memory, compress in place, 4 partitions, many rows, 48 lines", 1, 4,
+                       48, 1, 0, many_rows, bound);
+    port_drain_pattern("slow memory, compress in place, 8 lines written 8 times with reads", 1, 4,
+                       8, 8, 16, many_banks, bound);
+    u_ddr.set_latency(80);
+    u_ddr.set_ready(100, 100, 100);
     $display("MEASURE tb_port_write_drain worst %0d cycles (bound %0d)", port_drain_worst, bound);
     final_walk();
   endtask
