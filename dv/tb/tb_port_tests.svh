@@ -502,6 +502,7 @@
     longint unsigned other_at;
     longint unsigned state = rng;
     int              queued = 0;
+    bit              refetched;
 
     region_setup(1, SvrModeCip, CipPage, 64, CipFrame, CipDesc);
     fail_desc  = desc_addr(1, PortFailPage);
@@ -553,12 +554,14 @@
     port_expect_read(8'h16, 2, PortOkay, "refused burst");
     expect_err_bit(SVR_ERR_CODE_DESC_FILL);
 
-    // the failed page fetches again and is served
+    // the failed page fetches again and is served, unless a refused line
+    // already installed its descriptor
+    refetched = port_mem_reads_to(fail_desc, failed_at) > 0;
     failed_at = cycle;
     read_burst(8'h20, host_addr(1, PortFailPage, 0), 3, 6, 1, 1);
     write_line(1, host_addr(1, PortFailPage, 1), make_line(KindSmall, rng), '1, 8'h21);
     quiesce();
-    if (port_mem_reads_to(fail_desc, failed_at) != 1)
+    if (port_mem_reads_to(fail_desc, failed_at) != (refetched ? 0 : 1))
       fail($sformatf("%0d fetches of the failed descriptor on its next access",
                      port_mem_reads_to(fail_desc, failed_at)));
     port_expect_read(8'h20, 4, PortOkay, "read after the failed fetch");
