@@ -124,6 +124,12 @@ drops every request in flight without a response. Dirty descriptors that
 were not flushed are lost, and a write that was accepted on the host port
 but not yet issued on the memory port is lost, so software flushes
 descriptors (``CMD_FLUSH``) and quiesces traffic before a planned reset.
+With no host traffic after the last BRESP, the scheduler registers at their
+reset values and the downstream conditions of section 6.4, every write
+answered before that BRESP is issued on the memory port within 1,500 cycles
+of it. Such a write is aged ``AGE_MAX`` cycles after it is queued, and it
+then waits at most for the answer of one older write to its line and for
+the aged entries ahead of it.
 The DDR5 controller behind the memory port must be reset together with the
 block, because responses to requests issued before the reset would arrive
 with IDs that the block no longer owns. DRAM content is not changed by a

@@ -532,6 +532,49 @@ specification, step 2), which the cache writes back later, often after the
 span. ``CNT_1_BG_LINES`` must grow by exactly the model's charge, and an
 idle partition must count none.
 
+3.8 Rest, error log and host-port rules
+---------------------------------------
+
+The following table lists the top-level tests of the rest of the
+background units, of the error log and of the host-port rules of sections
+5 to 7 of the interface specification. A rest test passes when ``IDLE``
+reads 0xF and ``TIER_IDLE`` 0xFFFFFFFF within 15,000 cycles of the last
+host response, both hold for 5,000 more cycles of polling with no
+memory-port request, every page reads back against the scoreboard and the
+final walk passes.
+
+===============================  ============  ==================================================================
+Test                             Section       Checks
+===============================  ============  ==================================================================
+``tb_quiesce_incompressible``    11.3, 12.6    six pages of random data above ``PART_FRAME_HIGH`` 4 come to rest
+                                               with six frames
+``tb_quiesce_class2``            11.3, 12.6    eight class-2 pages with a chunk quota of 20 rest with six frames;
+                                               a quota raise wakes the sweep, which demotes down to
+                                               ``PART_FRAME_LOW`` and rests again
+``tb_quiesce_ring_err``          12.6, 12.7    ring writes answered SLVERR (code 11) leave frames that no ring
+                                               entry names; the block rests and the error is logged
+``tb_quiesce_rearm``             12.6          a rewrite in place leaves the sweep at rest, and a watermark write
+                                               and a first write each wake it for one demotion
+``tb_erraddr_host_write``        9, 11.4       code 2 at the region-relative line address in bypass, compress in
+                                               place and tiered regions
+``tb_erraddr_codes``             9, 11.4,      code, ``ERR_ADDR``, status and interrupt of codes 1, 3, 4, 6, 10
+                                 12.7          and 11 in each region mode where they arise
+``tb_erraddr_count``             11.4          ``ERR_COUNT`` of one event of codes 1, 2, 3, 5, 6, 7 and 8
+``tb_port_admission``            6.3           three more AR (or AW) handshakes past a partition's tracker
+                                               maximum, then the channel is held; the memory port never has more
+                                               than the maximum of its lines open; W only for admitted bursts
+``tb_port_ready_reset``          3, 7          memory-port RREADY and BREADY low in reset and in the first cycle
+                                               after it, high from then on, also for a reset in mid-traffic
+``tb_port_merge``                7             a host write merged into a queued write of its line leaves as one
+                                               transfer, full size when either write was
+``tb_port_fetch_fail``           9             SLVERR on every request queued on a failed fetch; a request refused
+                                               meanwhile starts a new fetch
+``tb_port_split_burst``          4.2           lines of a burst sent before a hold are performed, and its held
+                                               lines and BRESP complete with DECERR
+``tb_port_write_drain``          3             cycles from the last BRESP until the last queued write is issued on
+                                               the memory port, against the 1,500-cycle bound of section 3
+===============================  ============  ==================================================================
+
 4 Cover Points
 ==============
 

@@ -748,7 +748,7 @@
   endtask
 
   task automatic test_port_write_drain();
-    int bound        = 2000;
+    int bound        = 1500;
     int one_row[]    = '{0, 1};
     int one_page[]   = '{5};
     int many_rows[]  = '{0, 64, 128, 3, 67, 131, 6, 70};

@@ -103,7 +103,9 @@ that measured it.
 |---|---|---|---|
 | Random 64-byte reads, bypass, 80 cycles downstream | 0.989 lines per cycle; AR to R 114 cycles at the least, 128.9 on average | at least 0.9 | `make test-tb_throughput` |
 | Random 64-byte reads, compress in place, descriptors cached | 1.000 lines per cycle, 109.9 cycles average AR to R | at least 0.9 | `make test-tb_throughput` |
-| Reads of three partitions while a fourth streams slow writes | 99.3% of their rate with it idle | at least 95% | `make test-tb_wq_share` |
+| Reads of three partitions while a fourth streams slow writes: the writer's `PART_WQ` at 4, every write 80 cycles plus a 400-cycle bank conflict downstream, the readers reading a bypass region that the writer does not write (a read of a line whose write still waits returns that write, so it waits too) | 99.3% of their rate with it idle | at least 95% | `make test-tb_wq_share` |
+| The same with the writer's `PART_WQ` at its reset value of 48, where its own entries reach `MSCH_WQ.HIGH` and start drains | 89.6% | \- | `make test-tb_wq_share` with `+wq_share=48` on the test binary's command |
+| Last queued write issued on the memory port after the last BRESP, no host traffic after it, 22 patterns at full acceptance and at 200 cycles with READY high half the time | 156 cycles at the most | at most 1,500 (interface specification, section 3) | `make test-tb_port_write_drain` |
 | Isolation: worst 10,000-cycle window of 15 partitions against their minimum share, victims offering 108% of it, partition 0 streaming incompressible writes into a tiered region with its background bucket off | 101.7% to 107.4% of the minimum | at least 95% | `make test-tb_qos_isolation` |
 | Isolation: 99th-percentile read latency rise of those partitions | 22.5% to 55.5% (137 to 138 cycles idle, 169 to 213 streaming); 13 of 15 miss | at most 25% | `make test-tb_qos_isolation` |
 | Isolation with the victims offering exactly their minimum share: worst window and latency rise | 99.4% to 100.0% of the minimum; 6.6% to 13.1% | at least 95%; at most 25% | `make test-tb_qos_isolation` |
