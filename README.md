@@ -355,6 +355,42 @@ reason where it is known.
   empty. While a region commit holds a tiered region, the sweep passes that
   region's ring entries back onto the ring in order, and a ring that holds
   only such entries keeps cycling them until the commit ends.
+- An unforced sweep rests after a lap that freed nothing (interface
+  specification, section 12.6), but a look-up whose descriptor fetch fails
+  counts as a kept page, so a page whose descriptor can never be fetched
+  keeps its partition's sweep awake. A demotion that gave way to another
+  demotion for tokens, or found no room above the low watermark, lets the
+  sweep rest, and the page waits for the next change of the partition; a
+  host write that makes a resting partition's page compressible is no such
+  change. The wake detection keeps registered copies of six partition
+  registers and the frame count (175 bits per partition) in `svr_tier`,
+  where a write pulse from `svr_csr` would be smaller; it has not been
+  synthesized.
+- The host write context carries the page index and line for the error
+  log, so the scheduler's tag and context RAMs are 81 bits wide (20
+  register-file macros at the full sizes instead of 16) and read contexts
+  use 13 of the 70 context bits. The poison queue of `svr_mdc` holds 64
+  entries of 70 bits in flops.
+- Combinational paths from an input to an output of one unit remain in
+  `svr_alloc` (the pool select of the register interface into the stack
+  count and lost outputs) and `svr_tier` (region hold, frame wait and force
+  into its busy output, append valid into the append acknowledge, allocator
+  frame valid and freed into the lap-failure output). The port budgets of
+  `syn/constraint.sdc` give the two links of such a path the whole period
+  less the uncertainty, so the path has no time left inside its unit and
+  fails setup there. `svr_lcmp`, `svr_mdc`, `svr_qos` and `svr_msch` have
+  none, and the two of `svr_csr` join block ports only.
+- The compressor's registered ready needs a skid register of the whole
+  store entry (about 1,100 bits), because the copy engine reads the payload
+  at the handshake: `svr_lcmp` grew from 19,457 to 26,160 cells at the
+  layout sizes. The scheduler's lane ready is a flop, so a new request that
+  meets a full entry range of another type in its own lane is refused for a
+  cycle (3.8% more cycles in the unit test `msch_lanes`, no change in any
+  top-level figure).
+- The top-level testbench's shared quiescence wait needs only 64 quiet
+  cycles of the memory port, fewer than the scheduler's age limit of 256,
+  so it can end while a host write still waits in the write queue; the
+  error-log tests wait for the failed access instead.
 - Chunk k of a page comes from half k mod 2, so under growth half 0 empties
   first, and demotions and repacks are then refused for capacity while half
   1 still holds chunks; the rebalancer also moves shared entries from half
