@@ -43,20 +43,76 @@ foreach port [all_outputs] {
 }
 
 # ============================================================================
+# Link splits
+# ============================================================================
+# A link splits the period less the uncertainty between its driving and its
+# receiving unit, evenly unless a row below gives the receiving unit's share.
+# The driving unit's output delay is that share and the receiving unit's input
+# delay is the rest, so unit runs that pass close every path between units.
+# Every port of a link must carry one share, so a port that fans out to
+# several units gives all of them the same share.
+set link_out_share [dict create]
+set link_in_share  [dict create]
+proc link {driver out_port receiver in_port share} {
+  global link_out_share link_in_share
+  foreach {table key} [list link_out_share "$driver $out_port" link_in_share "$receiver $in_port"] {
+    if {[dict exists [set $table] $key] && [dict get [set $table] $key] != $share} {
+      error "link split: $key has two shares"
+    }
+    dict set $table $key $share
+  }
+}
+
+# Driving unit and output port, receiving unit and input port, share (ps)
+# Background charges leave every source from a register, and svr_qos sums them
+link svr_alloc  alloc_bg_charge_o             svr_qos  bg_charge_i         1500
+link svr_alloc  alloc_bg_charge_valid_o       svr_qos  bg_charge_valid_i   1500
+link svr_tier   tier_bg_charge_o              svr_qos  bg_charge_i         1500
+link svr_tier   tier_bg_charge_valid_o        svr_qos  bg_charge_valid_i   1500
+link svr_tier   tier_qos_ring_charge_o        svr_qos  bg_charge_i         1500
+link svr_tier   tier_qos_ring_charge_valid_o  svr_qos  bg_charge_valid_i   1500
+link svr_rpk    rpk_bg_charge_o               svr_qos  bg_charge_i         1500
+link svr_rpk    rpk_bg_charge_valid_o         svr_qos  bg_charge_valid_i   1500
+
+# Partition configuration comes straight from the partition registers
+link svr_csr    csr_part_o                    svr_qos  csr_qos_part_i      1900
+link svr_csr    csr_part_o                    svr_hif  csr_hif_part_i      1900
+link svr_csr    csr_part_o                    svr_mdc  csr_mdc_part_i      1900
+
+# ============================================================================
 # Maximum port delays
 # ============================================================================
-# A link splits the period less the uncertainty evenly between its driving
-# and its receiving unit, so that unit runs that pass close every path between
-# units. A path that passes through a unit from an input to an output has no
-# budget left and shows up as a failure of that unit.
+# A path that passes through a unit from an input to an output fits only if
+# the links at its two ends leave it time, and otherwise shows up as a
+# failure of that unit.
+set design [current_design]
+set split_used {}
+foreach {ports table command} [list \
+    $link_in  $link_in_share  set_input_delay \
+    $link_out $link_out_share set_output_delay] {
+  foreach port $ports {
+    set key "$design [regsub {\[[0-9]+\]$} [get_name $port] {}]"
+    set delay $io_link
+    if {[dict exists $table $key]} {
+      set delay [dict get $table $key]
+      if {$command eq "set_input_delay"} {
+        set delay [expr {$clk_period - $clk_uncert - $delay}]
+      }
+      lappend split_used $key
+    }
+    $command -max $delay -clock clk -reference_pin $io_ref $port
+  }
+}
 
-foreach {ports delay command} [list \
-    $block_in  $io_block set_input_delay \
-    $block_out $io_block set_output_delay \
-    $link_in   $io_link  set_input_delay \
-    $link_out  $io_link  set_output_delay] {
+# A row that names a port this unit does not have is a typo
+foreach key [concat [dict keys $link_in_share] [dict keys $link_out_share]] {
+  if {[lindex $key 0] eq $design && [lsearch -exact $split_used $key] < 0} {
+    error "link split: no port [lindex $key 1] on $design"
+  }
+}
+foreach {ports command} [list $block_in set_input_delay $block_out set_output_delay] {
   if {[llength $ports] > 0} {
-    $command -max $delay -clock clk -reference_pin $io_ref $ports
+    $command -max $io_block -clock clk -reference_pin $io_ref $ports
   }
 }
 
