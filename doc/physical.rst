@@ -98,23 +98,80 @@ engine phase count in a netlist build, which has no engine state to read.
 3 Constraints
 =============
 
-The following table gives the timing constraints, which are the same for
-every unit. Times are in picoseconds.
+Every unit is laid out with the same constraint file. The following table
+gives its constraints. Times are in picoseconds.
 
-=======================  =========  ===================================================
-Constraint               Value      Applies to
-=======================  =========  ===================================================
-Clock period             2,222      ``clk_i`` (450 MHz)
-Clock uncertainty        50         Setup and hold
-Input delay, maximum     555.5      Every input except ``clk_i`` (25% of the period)
-Input delay, minimum     32         Every input except ``clk_i``
-Output delay, maximum    555.5      Every output (25% of the period)
-Output delay, minimum    20         Every output
-Reset                    false      ``rst_ni``
-=======================  =========  ===================================================
+==========================  =========  ================================================
+Constraint                  Value      Applies to
+==========================  =========  ================================================
+Clock period                2,222      ``clk_i`` (450 MHz)
+Clock uncertainty           50         Setup and hold
+Block port delay, maximum   555.5      Inputs and outputs of the block's own ports
+                                       (``s_*``, ``m_*``, ``apb_*``, ``irq_o``), 25% of
+                                       the period
+Link budget                 2,172      Maximum input delay plus maximum output delay
+                                       of the two ends of every link between units
+Link share, even split      1,086      Both ends of a link without a row in the split
+                                       table below
+Input delay, minimum        32         Every input except ``clk_i``
+Output delay, minimum       20         Every output
+Unit reset, maximum         1,086      ``rst_ni`` of a unit
+Unit reset, minimum         32         ``rst_ni`` of a unit
+Top-level reset             false      ``rst_ni`` of ``svr_imc`` only
+==========================  =========  ================================================
 
-The reset input is a false path, because it is asynchronous and its
-deassertion is synchronized inside the block.
+Every port of a unit other than the block's own ports is one end of a link
+to another unit, and the link budget is the period less the uncertainty.
+The receiving unit's share is the time it may spend from its input port to
+a flop. The driving unit gets the share as its maximum output delay, and
+the receiving unit gets the rest of the budget as its maximum input delay.
+Because the two delays of every link add up to exactly the budget, a pass of
+both units closes the path between them in the assembled design.
+
+A link is split evenly unless the split table of ``syn/constraint.sdc``
+gives the receiving unit's share. A row names the driving unit and its
+output port and the receiving unit and its input port, as they are
+connected in ``svr_imc``, ``svr_host_path`` and ``svr_tiering``. A port that
+fans out to several units carries one share for all of them. The constraint
+file stops with an error when a port is given two shares, or when a row
+names a port that the unit does not have. The following table lists the
+rows. A larger share is given only where the driving unit's output comes
+straight from a register, and a split is kept only when the runs of both
+ends pass with it.
+
+=================  ==============================  =================  ====================  =====  =====
+Driving unit       Output port                     Receiving unit     Input port            Share  Input
+                                                                                                   delay
+=================  ==============================  =================  ====================  =====  =====
+``svr_alloc``      ``alloc_bg_charge(_valid)_o``   ``svr_qos``        ``bg_charge(_valid)   1,500  672
+                                                                      _i``
+``svr_tier``       ``tier_bg_charge(_valid)_o``    ``svr_qos``        As above              1,500  672
+``svr_tier``       ``tier_qos_ring_charge          ``svr_qos``        As above              1,500  672
+                   (_valid)_o``
+``svr_rpk``        ``rpk_bg_charge(_valid)_o``     ``svr_qos``        As above              1,500  672
+``svr_csr``        ``csr_part_o``                  ``svr_qos``        ``csr_qos_part_i``    1,900  272
+``svr_csr``        ``csr_part_o``                  ``svr_hif``        ``csr_hif_part_i``    1,900  272
+``svr_csr``        ``csr_part_o``                  ``svr_mdc``        ``csr_mdc_part_i``    1,900  272
+=================  ==============================  =================  ====================  =====  =====
+
+The regulator adds up the background charges of every source before its
+own register, and the sources send them from registers. The partition
+configuration comes from the partition registers, and the regulator passes
+the mode bit on to ``qos_hif_allow_o`` without a register.
+
+A path that runs through a unit from an input to an output (a feedthrough)
+spends the receiving share of one link and the driving share of the next.
+It fits only when the links at its two ends leave it that time, so an even
+split on both sides fails it by the delay of its own logic.
+
+At the top level ``rst_ni`` reaches only the reset synchronizer
+(``u_rst_sync``), whose first flop samples it asynchronously, so it is the
+only false path. The ``rst_ni`` of a unit is the synchronizer's output, a
+flop on the same clock, and it is timed as a synchronous input with the even
+split of a link. The recovery and removal checks of every asynchronous reset
+pin and the uses of the reset as data are timed against it, which leaves
+half of the budget to the synchronizer's output and its buffer tree in the
+assembled design, where that net has about 75,700 loads.
 
 Port delays are measured from the clock at one of the unit's own flops
 (``-reference_pin``), not from the ideal clock edge. A unit port faces a flop
@@ -141,19 +198,30 @@ kept, and the hold repair of the flow makes up the rest.
 any failed check. A report that is missing or cannot be parsed fails the
 check. The following table lists the checks.
 
-==============  ==========================================================  ===================
-Check           Pass condition                                              Source
-==============  ==========================================================  ===================
-``flow``        The flow reached the final report without error             Flow exit status
-``routed``      Detailed routing wrote its database, and every net of the   ``5_2_route.log``,
-                final database has routed wires                             ``6_corners.rpt``
-``drc``         The last router iteration left 0 violations, and the        ``5_2_route.log``,
-                router's DRC report is empty                                ``5_route_drc.rpt``
-``setup-WC``    Worst setup slack at the slow corner is not negative        ``6_corners.rpt``
-``hold-WC``     Worst hold slack at the slow corner is not negative         ``6_corners.rpt``
-``setup-BC``    Worst setup slack at the fast corner is not negative        ``6_corners.rpt``
-``hold-BC``     Worst hold slack at the fast corner is not negative         ``6_corners.rpt``
-==============  ==========================================================  ===================
+================  ==========================================================  ===================
+Check             Pass condition                                              Source
+================  ==========================================================  ===================
+``flow``          The flow reached the final report without error             Flow exit status
+``routed``        Detailed routing wrote its database, and every net of the   ``5_2_route.log``,
+                  final database has routed wires                             ``6_corners.rpt``
+``drc``           The last router iteration left 0 violations, and the        ``5_2_route.log``,
+                  router's DRC report is empty                                ``5_route_drc.rpt``
+``setup-WC``      Worst setup slack at the slow corner is not negative        ``6_corners.rpt``
+``hold-WC``       Worst hold slack at the slow corner is not negative         ``6_corners.rpt``
+``setup-BC``      Worst setup slack at the fast corner is not negative        ``6_corners.rpt``
+``hold-BC``       Worst hold slack at the fast corner is not negative         ``6_corners.rpt``
+``recovery-WC``   Worst recovery slack at the asynchronous reset pins at the  ``6_corners.rpt``
+                  slow corner is not negative
+``removal-WC``    Worst removal slack at those pins at the slow corner is     ``6_corners.rpt``
+                  not negative
+``recovery-BC``   As ``recovery-WC``, at the fast corner                      ``6_corners.rpt``
+``removal-BC``    As ``removal-WC``, at the fast corner                       ``6_corners.rpt``
+================  ==========================================================  ===================
+
+The setup and hold checks take the worst slack over every path group, so a
+failed recovery or removal path fails them as well. The reset checks read
+the worst slack of the paths that end at the asynchronous set and reset
+pins of the unit's flops, and they fail when no such pin was timed.
 
 ``6_corners.rpt`` and ``6_corners_paths.rpt`` (the worst path of each check)
 are written by ``syn/corners.tcl``, which the flow runs after its final

@@ -65,19 +65,19 @@ proc link {driver out_port receiver in_port share} {
 
 # Driving unit and output port, receiving unit and input port, share (ps)
 # Background charges leave every source from a register, and svr_qos sums them
-link svr_alloc  alloc_bg_charge_o             svr_qos  bg_charge_i         1500
-link svr_alloc  alloc_bg_charge_valid_o       svr_qos  bg_charge_valid_i   1500
-link svr_tier   tier_bg_charge_o              svr_qos  bg_charge_i         1500
-link svr_tier   tier_bg_charge_valid_o        svr_qos  bg_charge_valid_i   1500
-link svr_tier   tier_qos_ring_charge_o        svr_qos  bg_charge_i         1500
-link svr_tier   tier_qos_ring_charge_valid_o  svr_qos  bg_charge_valid_i   1500
-link svr_rpk    rpk_bg_charge_o               svr_qos  bg_charge_i         1500
-link svr_rpk    rpk_bg_charge_valid_o         svr_qos  bg_charge_valid_i   1500
+link svr_alloc  alloc_bg_charge_o             svr_qos  bg_charge_i          1300
+link svr_alloc  alloc_bg_charge_valid_o       svr_qos  bg_charge_valid_i    1300
+link svr_tier   tier_bg_charge_o              svr_qos  bg_charge_i          1300
+link svr_tier   tier_bg_charge_valid_o        svr_qos  bg_charge_valid_i    1300
+link svr_tier   tier_qos_ring_charge_o        svr_qos  bg_charge_i          1300
+link svr_tier   tier_qos_ring_charge_valid_o  svr_qos  bg_charge_valid_i    1300
+link svr_rpk    rpk_bg_charge_o               svr_qos  bg_charge_i          1300
+link svr_rpk    rpk_bg_charge_valid_o         svr_qos  bg_charge_valid_i    1300
 
 # Partition configuration comes straight from the partition registers
-link svr_csr    csr_part_o                    svr_qos  csr_qos_part_i      1900
-link svr_csr    csr_part_o                    svr_hif  csr_hif_part_i      1900
-link svr_csr    csr_part_o                    svr_mdc  csr_mdc_part_i      1900
+link svr_csr    csr_part_o                    svr_qos  csr_qos_part_i       1300
+link svr_csr    csr_part_o                    svr_hif  csr_hif_part_i       1300
+link svr_csr    csr_part_o                    svr_mdc  csr_mdc_part_i       1300
 
 # ============================================================================
 # Maximum port delays
