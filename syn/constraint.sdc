@@ -79,6 +79,13 @@ link svr_csr    csr_part_o                    svr_qos  csr_qos_part_i       1300
 link svr_csr    csr_part_o                    svr_hif  csr_hif_part_i       1300
 link svr_csr    csr_part_o                    svr_mdc  csr_mdc_part_i       1300
 
+# The free counts leave svr_alloc from registers, and svr_csr adds and compares them before the error log
+link svr_alloc  alloc_csr_frame_avail_o       svr_csr  alloc_csr_frame_avail_i  1500
+link svr_alloc  alloc_csr_chunk_avail_o       svr_csr  alloc_csr_chunk_avail_i  1500
+
+# The background sums are the svr_qos output registers themselves
+link svr_qos    qos_csr_bg_sum_o              svr_csr  qos_csr_bg_sum_i     1300
+
 # ============================================================================
 # Maximum port delays
 # ============================================================================
