@@ -136,28 +136,36 @@ fans out to several units carries one share for all of them. The constraint
 file stops with an error when a port is given two shares, or when a row
 names a port that the unit does not have. The following table lists the
 rows. A larger share is given only where the driving unit's output comes
-straight from a register, and a split is kept only when the runs of both
-ends pass with it.
+straight from a register. A split is sound only when the runs of both ends
+pass with it, and section 5 gives the ends that have been run.
 
-=================  ==============================  =================  ====================  =====  =====
-Driving unit       Output port                     Receiving unit     Input port            Share  Input
-                                                                                                   delay
-=================  ==============================  =================  ====================  =====  =====
-``svr_alloc``      ``alloc_bg_charge(_valid)_o``   ``svr_qos``        ``bg_charge(_valid)   1,500  672
-                                                                      _i``
-``svr_tier``       ``tier_bg_charge(_valid)_o``    ``svr_qos``        As above              1,500  672
-``svr_tier``       ``tier_qos_ring_charge          ``svr_qos``        As above              1,500  672
-                   (_valid)_o``
-``svr_rpk``        ``rpk_bg_charge(_valid)_o``     ``svr_qos``        As above              1,500  672
-``svr_csr``        ``csr_part_o``                  ``svr_qos``        ``csr_qos_part_i``    1,900  272
-``svr_csr``        ``csr_part_o``                  ``svr_hif``        ``csr_hif_part_i``    1,900  272
-``svr_csr``        ``csr_part_o``                  ``svr_mdc``        ``csr_mdc_part_i``    1,900  272
-=================  ==============================  =================  ====================  =====  =====
+=============  ==================================  ===========  =============================  =====  ======
+Driving unit   Output port                         Receiving    Input port                     Share  Input
+                                                   unit                                               delay
+=============  ==================================  ===========  =============================  =====  ======
+``svr_alloc``  ``alloc_bg_charge_o``               ``svr_qos``  ``bg_charge_i``                1,300  872
+``svr_alloc``  ``alloc_bg_charge_valid_o``         ``svr_qos``  ``bg_charge_valid_i``          1,300  872
+``svr_tier``   ``tier_bg_charge_o``                ``svr_qos``  ``bg_charge_i``                1,300  872
+``svr_tier``   ``tier_bg_charge_valid_o``          ``svr_qos``  ``bg_charge_valid_i``          1,300  872
+``svr_tier``   ``tier_qos_ring_charge_o``          ``svr_qos``  ``bg_charge_i``                1,300  872
+``svr_tier``   ``tier_qos_ring_charge_valid_o``    ``svr_qos``  ``bg_charge_valid_i``          1,300  872
+``svr_rpk``    ``rpk_bg_charge_o``                 ``svr_qos``  ``bg_charge_i``                1,300  872
+``svr_rpk``    ``rpk_bg_charge_valid_o``           ``svr_qos``  ``bg_charge_valid_i``          1,300  872
+``svr_csr``    ``csr_part_o``                      ``svr_qos``  ``csr_qos_part_i``             1,300  872
+``svr_csr``    ``csr_part_o``                      ``svr_hif``  ``csr_hif_part_i``             1,300  872
+``svr_csr``    ``csr_part_o``                      ``svr_mdc``  ``csr_mdc_part_i``             1,300  872
+``svr_alloc``  ``alloc_csr_frame_avail_o``         ``svr_csr``  ``alloc_csr_frame_avail_i``    1,500  672
+``svr_alloc``  ``alloc_csr_chunk_avail_o``         ``svr_csr``  ``alloc_csr_chunk_avail_i``    1,500  672
+``svr_qos``    ``qos_csr_bg_sum_o``                ``svr_csr``  ``qos_csr_bg_sum_i``           1,300  872
+=============  ==================================  ===========  =============================  =====  ======
 
 The regulator adds up the background charges of every source before its
 own register, and the sources send them from registers. The partition
 configuration comes from the partition registers, and the regulator passes
-the mode bit on to ``qos_hif_allow_o`` without a register.
+the mode bit on to ``qos_hif_allow_o`` without a register. The allocator's
+free counts and the regulator's background sums are registers as well, and
+``svr_csr`` adds each free count to a register field and compares the sum
+before it counts an error.
 
 A path that runs through a unit from an input to an output (a feedthrough)
 spends the receiving share of one link and the driving share of the next.
@@ -235,76 +243,106 @@ inserted.
 5 Results
 =========
 
-``make pnr`` was run on two units in this release, with ``svr_qos`` on two
-flow threads and ``svr_lcmp`` on three, on a machine shared with seven other
-build and test loads (load average 25 to 34 on 8 cores). Each flow process
-got a quarter to a half of one core, so pin access, which the flow runs
-both before global routing and before detailed routing, took 22 to 35
-minutes for ``svr_lcmp``. Every run of this release was made with one
-repack engine and 16 host read entries, the layout set before the second
-repack engine. The following table gives the results. Slack is in
-picoseconds, and cells and area leave out tap cells and fillers.
+``make pnr`` was run on every unit in this release with two flow threads per
+unit and at most three units at a time, on a machine shared with other build
+and test loads (load average 7 to 32 on 8 cores). ``svr_qos``, ``svr_csr``
+and ``svr_lcmp`` were laid out with the constraints of section 3.
+``svr_alloc`` and ``svr_ldec`` were started with every link split evenly,
+and their figures below come from timing the database of the stage they
+reached again with the constraints of section 3. A unit whose layout would
+take more than an hour was stopped and is reported at the stage it reached,
+and the units past about 55,000 cells were taken through synthesis only.
+The following table gives the stage reached, the size, the run time and the
+RTL commit of each unit. Cells and area leave out tap cells and fillers, the
+area includes the macros, and for a unit that stopped at synthesis it is the
+cell area that Yosys reports.
 
-=============  =========  =========  =======  ========  ========  ========  ========  ======  =======  =======
-Unit           Cells,     Cells,     Area     Setup,    Hold,     Setup,    Hold,     DRC     Hold     Run
-               synthesis  routed     (um2)    WC        WC        BC        BC                buffers  time
-=============  =========  =========  =======  ========  ========  ========  ========  ======  =======  =======
-``svr_qos``    3,432      3,788      443.4    449.2     35.2      1,029.1   5.5       0       52       62 min
-=============  =========  =========  =======  ========  ========  ========  ========  ======  =======  =======
+=============  ====================  =========  ========  ======  ========  ===  =======  ========  =======
+Unit           Stage reached         Cells,     Cells,    Macros  Area      DRC  Hold     Run time  RTL
+                                     synthesis  at stage          (um2)          buffers
+=============  ====================  =========  ========  ======  ========  ===  =======  ========  =======
+``svr_qos``    Routed                3,861      4,232     0       486.5     0    66       28 min    2a0ebce
+``svr_csr``    Routed                17,454     22,538    0       2,715.0   0    1,652    82 min    2a0ebce
+``svr_lcmp``   Global routing        19,457     24,050    0       3,316.5   \-   3,579    14 min    2a0ebce
+``svr_alloc``  Clock tree synthesis  51,889     66,662    32      11,265.5  \-   8,442    74 min    2a0ebce
+``svr_ldec``   Placement             71,963     75,740    54      20,711.6  \-   14,527   54 min    2a0ebce
+``svr_hif``    Synthesis             55,757     \-        \-      10,789.0  \-   \-       3 min     2a0ebce
+``svr_msch``   Synthesis             102,168    \-        \-      17,860.3  \-   \-       4 min     2a0ebce
+``svr_mdc``    Synthesis             183,047    \-        \-      51,935.8  \-   \-       18 min    2a0ebce
+``svr_tier``   Synthesis, stopped    \-         \-        \-      \-        \-   \-       \-        2a0ebce
+``svr_rpk``    Synthesis, stopped    \-         \-        \-      \-        \-   \-       \-        2a0ebce
+=============  ====================  =========  ========  ======  ========  ===  =======  ========  =======
 
-``svr_qos`` passes every check of section 4. Its worst hold path at the BC
-corner runs from a flop of the background bucket's refill counter back to
-itself, and no longer from an input port. Its worst setup path at the WC
-corner runs from ``bg_charge_i`` into the background sum output register.
-The run time adds up the flow's stages. The kernel's out-of-memory killer
-stopped the first detailed routing after 22 minutes, at 1.5 GB, and the
-second run of the unit routed it in 43 minutes, with 878 violations left
-after the first iteration and none after the fourth.
 
-``svr_lcmp`` did not finish. After 68 minutes to global routing, the
-out-of-memory killer stopped its detailed routing after 56 minutes, at
-2.8 GB, in the router's first iteration, while the machine's 24 GB were
-taken by the full-size synthesis and the other loads. The following table
-gives its figures after global routing, where the parasitics are estimated
-from the global routes. Cells there include the tap cells.
+The following table gives the worst slack of each check at both corners in
+picoseconds, at the stage given in the table above. After detailed routing
+the parasitics are extracted by OpenRCX, after global routing and clock tree
+synthesis they are the flow's estimates with propagated clocks, and after
+placement the clocks are ideal.
 
-=============  =========  ===================  =======  ========  ========  =======
-Unit           Cells,     Cells, global route  Area     Setup,    Hold,     Hold
-               synthesis  (with tap cells)     (um2)    WC        BC        buffers
-=============  =========  ===================  =======  ========  ========  =======
-``svr_lcmp``   19,458     24,930               3,330.7  652.3     8.1       3,390
-``svr_csr``    18,013     23,869               2,768.9  47.1      8.1       1,479
-=============  =========  ===================  =======  ========  ========  =======
+=============  ====================  ======  =====  ======  =====  =========  ========  =========  ========
+Unit           Stage                 Setup,  Hold,  Setup,  Hold,  Recovery,  Removal,  Recovery,  Removal,
+                                     WC      WC     BC      BC     WC         WC        BC         BC
+=============  ====================  ======  =====  ======  =====  =========  ========  =========  ========
+``svr_qos``    Routed                56.2    33.0   182.1   5.4    818.7      50.6      962.0      14.0
+``svr_csr``    Routed                41.6    49.8   620.1   3.3    565.5      55.5      801.0      21.4
+``svr_lcmp``   Global routing        -164.1  41.7   -74.7   8.1    949.0      73.8      1,015.5    23.5
+``svr_alloc``  Clock tree synthesis  -399.6  26.2   -202.3  5.2    501.4      48.2      756.7      13.4
+``svr_ldec``   Placement             113.8   1.7    576.5   -49.5  650.8      123.9     847.8      76.4
+=============  ====================  ======  =====  ======  =====  =========  ========  =========  ========
 
-With the minimum input delay of section 3, the hold repair of ``svr_lcmp``
-inserted 3,390 buffers, against 4,071 at 20 ps, and that of ``svr_qos`` 52,
-against 252 at 20 ps and four partitions. Most of the compressor's buffers
-still sit on its 512-bit write data, which enters flops directly and needs
-about 28 ps beyond the 32 ps of the port at the BC corner. The worst hold
-path of ``svr_lcmp`` after global routing runs from flop to flop. Whether
-the 8 ps margin of section 1 covers the routed extraction of the
-compressor, which took 2.9 ps from it in the previous release, is not
-known, because its detailed routing did not finish.
+``svr_qos`` and ``svr_csr`` pass every check of section 4. Both ends of the
+splits between them were run, and each keeps positive slack on its side of
+every split link. On the driving side ``csr_part_o`` has 681.8 ps and
+``qos_csr_bg_sum_o`` 544.5 ps at the WC corner, and on the receiving side
+``csr_qos_part_i`` has 145.1 ps, ``bg_charge_i`` 58.4 ps,
+``qos_csr_bg_sum_i`` 104.6 ps and ``alloc_csr_chunk_avail_i`` 41.6 ps. The
+allocator's own outputs of the split links keep 502.7 ps to 744.8 ps after
+clock tree synthesis. The copy engines of ``svr_tier`` and ``svr_rpk`` send
+their charges from registers, but neither unit has been laid out, and
+``svr_hif`` and ``svr_mdc`` only gain time from the ``csr_part_o`` split.
 
-``svr_csr`` was started after ``svr_qos`` had finished, once memory
-allowed, and was in detailed routing when this release closed. At two
-partitions it synthesizes to 18,013 cells, against 24,993 at four, where
-the previous release left it in detailed routing. It reached global
-routing in 27 minutes, and the table above gives its figures there, on
-estimated parasitics, beside those of ``svr_lcmp``. Its worst setup path
-at the WC corner runs from ``alloc_csr_chunk_avail_i`` into the error
-log's count register, and its worst hold path at the BC corner from flop to
-flop in the command block. Its hold repair inserted 1,479 buffers, against
-2,260 at four partitions and 20 ps.
+The following table lists the paths with negative setup slack in these
+runs, in picoseconds, at the stage of the first table. A feedthrough cannot
+meet the even split of both of its links, because it spends the time of its
+own logic twice.
 
-The following units were not run, because memory did not allow a third
-flow beside the two above and the whole-design syntheses of sections 6 and
-7: ``svr_ldec``, ``svr_mdc``, ``svr_hif``, ``svr_msch``, ``svr_alloc``,
-``svr_tier`` and ``svr_rpk``. Their flow results are not known for this
-release at the layout sizes of section 2. In ``svr_ldec`` the macro
-clock pins arrived about 145 ps after the flops' at the BC corner after
-clock tree synthesis, so every flop-to-macro write path needs hold buffers
-unless the macro clocks are balanced with the flops.
+=============  ========================  ===========================================  =========  =========  =============
+Unit           Start                     End                                          Setup, WC  Setup, BC  Kind
+=============  ========================  ===========================================  =========  =========  =============
+``svr_lcmp``   ``lcmp_mdc_ready_i``      ``hif_lcmp_ready_o``                         -164.1     -74.7      Feedthrough
+``svr_lcmp``   ``lcmp_mdc_ready_i``      ``lcmp_ldec_store_valid_o``                  -125.4     -63.5      Feedthrough
+``svr_alloc``  ``csr_alloc_sel_i``       ``alloc_csr_lost_o``, ``alloc_csr_count_o``  -399.6     -202.3     Feedthrough
+``svr_alloc``  ``hif_alloc_eng_hold_i``  Frame stack RAM write data                   -173.6     0 or more  Input to RAM
+``svr_alloc``  ``free_i``                ``freeing_q``                                -63.2      0 or more  Input to flop
+=============  ========================  ===========================================  =========  =========  =============
+
+The two feedthroughs of ``svr_lcmp`` both pass the ready of the descriptor
+cache's issue stage into the compressor's outputs without a register. In
+``svr_alloc`` the register interface's stack select chooses the count and
+lost count through a multiplexer that reaches the outputs directly. On the
+``svr_csr`` side that path has 891.9 ps of slack on ``csr_alloc_sel_o`` and
+652.6 ps on ``alloc_csr_lost_i``. ``hif_alloc_eng_hold_o`` is the AND of
+two ``svr_hif`` registers, so a split toward ``svr_alloc`` would cover that
+path, but it is not set because neither end has a run that passes.
+
+``svr_lcmp`` reached global routing in 14 minutes, and its detailed routing
+had not finished when the runs were stopped. Its reset reaches only 8
+asynchronous reset pins, because the compressor's datapath has no reset.
+
+``svr_alloc`` was stopped during the repair after global routing, which had
+run for 36 minutes on the feedthrough above with no gain.
+
+``svr_ldec`` failed in clock tree synthesis. The clock pins of its RAM
+macros arrive later than those of its flops, so every write into a macro
+needs hold delay, and the hold repair inserted 14,527 buffers, most of them
+on the write data of the line store. Detailed placement could then not
+place them around the store and return RAM macros. Its figures are those
+after placement, where the same write-data paths fail hold by 49.5 ps at the
+BC corner with ideal clocks.
+
+``svr_hif``, ``svr_msch``, ``svr_mdc``, ``svr_tier`` and ``svr_rpk`` did not
+go past synthesis, so their layout results are not known in this release.
 
 6 Gate-Level Test
 =================

@@ -65,26 +65,26 @@ proc link {driver out_port receiver in_port share} {
 
 # Driving unit and output port, receiving unit and input port, share (ps)
 # Background charges leave every source from a register, and svr_qos sums them
-link svr_alloc  alloc_bg_charge_o             svr_qos  bg_charge_i          1300
-link svr_alloc  alloc_bg_charge_valid_o       svr_qos  bg_charge_valid_i    1300
-link svr_tier   tier_bg_charge_o              svr_qos  bg_charge_i          1300
-link svr_tier   tier_bg_charge_valid_o        svr_qos  bg_charge_valid_i    1300
-link svr_tier   tier_qos_ring_charge_o        svr_qos  bg_charge_i          1300
-link svr_tier   tier_qos_ring_charge_valid_o  svr_qos  bg_charge_valid_i    1300
-link svr_rpk    rpk_bg_charge_o               svr_qos  bg_charge_i          1300
-link svr_rpk    rpk_bg_charge_valid_o         svr_qos  bg_charge_valid_i    1300
+link svr_alloc  alloc_bg_charge_o             svr_qos  bg_charge_i              1300
+link svr_alloc  alloc_bg_charge_valid_o       svr_qos  bg_charge_valid_i        1300
+link svr_tier   tier_bg_charge_o              svr_qos  bg_charge_i              1300
+link svr_tier   tier_bg_charge_valid_o        svr_qos  bg_charge_valid_i        1300
+link svr_tier   tier_qos_ring_charge_o        svr_qos  bg_charge_i              1300
+link svr_tier   tier_qos_ring_charge_valid_o  svr_qos  bg_charge_valid_i        1300
+link svr_rpk    rpk_bg_charge_o               svr_qos  bg_charge_i              1300
+link svr_rpk    rpk_bg_charge_valid_o         svr_qos  bg_charge_valid_i        1300
 
-# Partition configuration comes straight from the partition registers
-link svr_csr    csr_part_o                    svr_qos  csr_qos_part_i       1300
-link svr_csr    csr_part_o                    svr_hif  csr_hif_part_i       1300
-link svr_csr    csr_part_o                    svr_mdc  csr_mdc_part_i       1300
+# Partition configuration comes straight from registers, and svr_qos passes the mode bit on
+link svr_csr    csr_part_o                    svr_qos  csr_qos_part_i           1300
+link svr_csr    csr_part_o                    svr_hif  csr_hif_part_i           1300
+link svr_csr    csr_part_o                    svr_mdc  csr_mdc_part_i           1300
 
-# The free counts leave svr_alloc from registers, and svr_csr adds and compares them before the error log
+# Free counts leave svr_alloc from registers, and svr_csr adds and compares them
 link svr_alloc  alloc_csr_frame_avail_o       svr_csr  alloc_csr_frame_avail_i  1500
 link svr_alloc  alloc_csr_chunk_avail_o       svr_csr  alloc_csr_chunk_avail_i  1500
 
-# The background sums are the svr_qos output registers themselves
-link svr_qos    qos_csr_bg_sum_o              svr_csr  qos_csr_bg_sum_i     1300
+# Background sums are the svr_qos output registers themselves
+link svr_qos    qos_csr_bg_sum_o              svr_csr  qos_csr_bg_sum_i         1300
 
 # ============================================================================
 # Maximum port delays
@@ -117,6 +117,8 @@ foreach key [concat [dict keys $link_in_share] [dict keys $link_out_share]] {
     error "link split: no port [lindex $key 1] on $design"
   }
 }
+
+# Block ports
 foreach {ports command} [list $block_in set_input_delay $block_out set_output_delay] {
   if {[llength $ports] > 0} {
     $command -max $io_block -clock clk -reference_pin $io_ref $ports
