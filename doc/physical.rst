@@ -251,7 +251,8 @@ and ``svr_lcmp`` were laid out with the constraints of section 3.
 and their figures below come from timing the database of the stage they
 reached again with the constraints of section 3. A unit whose layout would
 take more than an hour was stopped and is reported at the stage it reached,
-and the units past about 55,000 cells were taken through synthesis only.
+and the units past 90,000 cells were taken through synthesis only.
+``svr_hif`` was synthesized alone first and then placed.
 The following table gives the stage reached, the size, the run time and the
 RTL commit of each unit. Cells and area leave out tap cells and fillers, the
 area includes the macros, and for a unit that stopped at synthesis it is the
@@ -263,16 +264,15 @@ Unit           Stage reached         Cells,     Cells,    Macros  Area      DRC 
 =============  ====================  =========  ========  ======  ========  ===  =======  ========  =======
 ``svr_qos``    Routed                3,861      4,232     0       486.5     0    66       28 min    2a0ebce
 ``svr_csr``    Routed                17,454     22,538    0       2,715.0   0    1,652    82 min    2a0ebce
-``svr_lcmp``   Global routing        19,457     24,050    0       3,316.5   \-   3,579    14 min    2a0ebce
+``svr_lcmp``   Routed                19,457     24,050    0       3,316.5   0    3,579    68 min    2a0ebce
 ``svr_alloc``  Clock tree synthesis  51,889     66,662    32      11,265.5  \-   8,442    74 min    2a0ebce
 ``svr_ldec``   Placement             71,963     75,740    54      20,711.6  \-   14,527   54 min    2a0ebce
-``svr_hif``    Synthesis             55,757     \-        \-      10,789.0  \-   \-       3 min     2a0ebce
+``svr_hif``    Placement             55,757     60,753    39      11,869.1  \-   \-       27 min    2a0ebce
 ``svr_msch``   Synthesis             102,168    \-        \-      17,860.3  \-   \-       4 min     2a0ebce
 ``svr_mdc``    Synthesis             183,047    \-        \-      51,935.8  \-   \-       18 min    2a0ebce
-``svr_tier``   Synthesis, stopped    \-         \-        \-      \-        \-   \-       \-        2a0ebce
-``svr_rpk``    Synthesis, stopped    \-         \-        \-      \-        \-   \-       \-        2a0ebce
+``svr_tier``   Synthesis             91,877     \-        \-      17,036.3  \-   \-       4 min     2a0ebce
+``svr_rpk``    Synthesis             159,047    \-        \-      25,995.5  \-   \-       7 min     2a0ebce
 =============  ====================  =========  ========  ======  ========  ===  =======  ========  =======
-
 
 The following table gives the worst slack of each check at both corners in
 picoseconds, at the stage given in the table above. After detailed routing
@@ -286,9 +286,10 @@ Unit           Stage                 Setup,  Hold,  Setup,  Hold,  Recovery,  Re
 =============  ====================  ======  =====  ======  =====  =========  ========  =========  ========
 ``svr_qos``    Routed                56.2    33.0   182.1   5.4    818.7      50.6      962.0      14.0
 ``svr_csr``    Routed                41.6    49.8   620.1   3.3    565.5      55.5      801.0      21.4
-``svr_lcmp``   Global routing        -164.1  41.7   -74.7   8.1    949.0      73.8      1,015.5    23.5
+``svr_lcmp``   Routed                -160.8  36.7   -72.1   5.3    949.9      71.9      1,019.9    21.4
 ``svr_alloc``  Clock tree synthesis  -399.6  26.2   -202.3  5.2    501.4      48.2      756.7      13.4
 ``svr_ldec``   Placement             113.8   1.7    576.5   -49.5  650.8      123.9     847.8      76.4
+``svr_hif``    Placement             -14.5   -29.0  521.9   -49.1  560.7      1.0       841.1      -10.0
 =============  ====================  ======  =====  ======  =====  =========  ========  =========  ========
 
 ``svr_qos`` and ``svr_csr`` pass every check of section 4. Both ends of the
@@ -310,8 +311,8 @@ own logic twice.
 =============  ========================  ===========================================  =========  =========  =============
 Unit           Start                     End                                          Setup, WC  Setup, BC  Kind
 =============  ========================  ===========================================  =========  =========  =============
-``svr_lcmp``   ``lcmp_mdc_ready_i``      ``hif_lcmp_ready_o``                         -164.1     -74.7      Feedthrough
-``svr_lcmp``   ``lcmp_mdc_ready_i``      ``lcmp_ldec_store_valid_o``                  -125.4     -63.5      Feedthrough
+``svr_lcmp``   ``lcmp_mdc_ready_i``      ``hif_lcmp_ready_o``                         -160.8     -72.1      Feedthrough
+``svr_lcmp``   ``lcmp_mdc_ready_i``      ``lcmp_ldec_store_valid_o``                  -122.6     -61.4      Feedthrough
 ``svr_alloc``  ``csr_alloc_sel_i``       ``alloc_csr_lost_o``, ``alloc_csr_count_o``  -399.6     -202.3     Feedthrough
 ``svr_alloc``  ``hif_alloc_eng_hold_i``  Frame stack RAM write data                   -173.6     0 or more  Input to RAM
 ``svr_alloc``  ``free_i``                ``freeing_q``                                -63.2      0 or more  Input to flop
@@ -326,9 +327,10 @@ lost count through a multiplexer that reaches the outputs directly. On the
 two ``svr_hif`` registers, so a split toward ``svr_alloc`` would cover that
 path, but it is not set because neither end has a run that passes.
 
-``svr_lcmp`` reached global routing in 14 minutes, and its detailed routing
-had not finished when the runs were stopped. Its reset reaches only 8
-asynchronous reset pins, because the compressor's datapath has no reset.
+``svr_lcmp`` is routed with no DRC violation and meets hold, recovery and
+removal at both corners, and it fails setup only on its two feedthroughs.
+Its reset reaches only 8 asynchronous reset pins, because the compressor's
+datapath has no reset.
 
 ``svr_alloc`` was stopped during the repair after global routing, which had
 run for 36 minutes on the feedthrough above with no gain.
@@ -341,8 +343,12 @@ place them around the store and return RAM macros. Its figures are those
 after placement, where the same write-data paths fail hold by 49.5 ps at the
 BC corner with ideal clocks.
 
-``svr_hif``, ``svr_msch``, ``svr_mdc``, ``svr_tier`` and ``svr_rpk`` did not
-go past synthesis, so their layout results are not known in this release.
+``svr_hif`` was placed in the last half hour and stopped there. Its hold
+figures are those before the hold repair of clock tree synthesis, and its
+worst setup path at the WC corner runs from ``csr_hif_region_i`` into the
+dispatcher's credit total (-14.5 ps). ``svr_msch``, ``svr_mdc``,
+``svr_tier`` and ``svr_rpk`` did not go past synthesis, so their layout
+results are not known in this release.
 
 6 Gate-Level Test
 =================
