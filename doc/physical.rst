@@ -161,8 +161,7 @@ Driving unit   Output port                         Receiving    Input port      
 
 The regulator adds up the background charges of every source before its
 own register, and the sources send them from registers. The partition
-configuration comes from the partition registers, and the regulator passes
-the mode bit on to ``qos_hif_allow_o`` without a register. The allocator's
+configuration comes from the partition registers. The allocator's
 free counts and the regulator's background sums are registers as well, and
 ``svr_csr`` adds each free count to a register field and compares the sum
 before it counts an error.
@@ -319,7 +318,12 @@ Unit           Start                     End                                    
 =============  ========================  ===========================================  =========  =========  =============
 
 The two feedthroughs of ``svr_lcmp`` both pass the ready of the descriptor
-cache's issue stage into the compressor's outputs without a register. In
+cache's issue stage into the compressor's outputs without a register in
+the RTL of commit 2a0ebce. The RTL of this release registers the
+compressor's ready behind a skid register, registers the regulator's mode
+bit and makes every lane ready of ``svr_msch`` a flop, and a synthesis of
+each of these units at the layout sizes finds no path from an input to an
+output. These units were not laid out again with that RTL. In
 ``svr_alloc`` the register interface's stack select chooses the count and
 lost count through a multiplexer that reaches the outputs directly. On the
 ``svr_csr`` side that path has 891.9 ps of slack on ``csr_alloc_sel_o`` and

@@ -74,7 +74,7 @@ link svr_tier   tier_qos_ring_charge_valid_o  svr_qos  bg_charge_valid_i        
 link svr_rpk    rpk_bg_charge_o               svr_qos  bg_charge_i              1300
 link svr_rpk    rpk_bg_charge_valid_o         svr_qos  bg_charge_valid_i        1300
 
-# Partition configuration comes straight from registers, and svr_qos passes the mode bit on
+# Partition configuration comes straight from registers
 link svr_csr    csr_part_o                    svr_qos  csr_qos_part_i           1300
 link svr_csr    csr_part_o                    svr_hif  csr_hif_part_i           1300
 link svr_csr    csr_part_o                    svr_mdc  csr_mdc_part_i           1300

@@ -29,7 +29,7 @@ following table lists what it does.
 | Bypass regions | built and tested |
 | Compress-in-place regions: per-line compression (zero, repeat, six base-plus-delta forms), 1,024-descriptor 8-way non-blocking cache with write-back, host-first issue stage, round-robin MSHR fills and a reserved MSHR for refused requests in turn | built and tested |
 | Downstream scheduler: 208 read entries (8-bit read IDs) and 64 write entries, same-row runs, watermark drain, read-after-write forwarding, per-partition write-queue share, in-share, excess (round robin by partition) and background priorities, copy reads in their own engine lanes, posted destination writes on one AXI write ID per engine | built and tested |
-| Tiered regions: uncompressed and compressed tiers, inflation slots, first-write frame allocation, hotness, page clear | built and tested; the completion bound is missed in one run where many first writes wait for frames (known issues) |
+| Tiered regions: uncompressed and compressed tiers, inflation slots, first-write frame allocation, hotness, page clear | built and tested; the completion bound holds with little margin where many first writes wait for frames (known issues) |
 | Allocator: frame and chunk pools with 17 free lists each, DRAM stacks with on-chip tops, quotas, reservations, move headroom, chunk halves, free-range push, sync, freed frames handed to the oldest waiter | built and tested, stack proof unbounded, pool proof bounded |
 | Page moves: lock, copy, posted destination writes, dirty recopy, commit and abort in the descriptor cache, repack requests in one store of 64 pages shared by the partitions (request order per partition, round robin across them, a wake when a request leaves), one copy engine in `svr_tier` (promotion, demotion) and two in `svr_rpk` (repack, one page of a partition at a time), each with 32 read entries and 32 copy slots | built and tested |
 | Tiering: per-partition sweep rings in DRAM, clock sweep with watermarks and forced laps, lap-marked frame waits, promotion queue | built and tested |
@@ -113,7 +113,7 @@ that measured it.
 | The same: 99th-percentile read latency rise | 22.5% to 55.5% (169 to 213 cycles streaming); 13 of 15 miss | at most 25% | `make test-tb_qos_isolation_bg` |
 | Compressed-tier read over uncompressed-tier read, descriptor hit, one read at a time | +0 / +1 / +1 cycles maximum (one-beat, two-beat in a chunk, two-beat across chunks) | at most 8 | `make test-tb_tier_latency` |
 | The same under moderate load from a bypass region, mean over the uncompressed mean | +1.2 / -2.4 / +6.5 cycles (maxima +7.9 / +7.9 / +9.9 over that mean) | at most 8 | `make test-tb_tier_latency` |
-| Longest write in tiered mode | 11,091 cycles in `tb_tier_random` (all seeds pass), 14,717 in `tb_gap_tier_mix` (all seeds pass), 17,202 in `tb_tier_random_slow` (seeds 1, 3, 4), 16,945 in `tb_bound_repack_all`, 13,188 in `tb_repack_many_slow`, 5,081 in `tb_tier_repack_backlog`, 13,621 in `tb_stress_mix`, 7,906 in `tb_mix_random_slow`; over the bound in `tb_tier_random_slow` seed 2 (known issues) | at most 20,000 cycles | `make test-tb_tier_random` and the others named |
+| Longest write in tiered mode | 18,309 cycles in `tb_tier_random_slow` (seed 2; 17,464, 16,002 and 13,694 in seeds 1, 3 and 4), 16,761 in `tb_bound_repack_all`, 12,567 in `tb_repack_many_slow`, 5,079 in `tb_tier_repack_backlog`, 16,519 in `tb_stress_mix` (seeds 1 to 3), 7,204 in `tb_mix_random_slow`; `tb_tier_random` and `tb_gap_tier_mix` pass with every seed | at most 20,000 cycles | `make test-tb_tier_random_slow_s2` and the others named |
 | Repack waits, one 64-line repack of class 3 queued in each of 16 partitions, two repack engines | longest 3,127 cycles at 80 cycles downstream, 6,965 at 200 | at most 20,000 | `make test-move_rpk_backlog` |
 | Hard partition at 100 lines per 1,024 cycles | 800 lines in 8 periods | within the rate | `make test-tb_qos_change` |
 | Background lines with a bucket of 40 lines per 1,024 cycles | 634 lines in 16,936 cycles while the bucket gained 661 | within the rate | `make test-tb_qos_bg` |
@@ -223,37 +223,21 @@ detailed routing had not finished. Only `svr_qos` has passed every check.
 Each line names a failing check, a missed target or a weakness, and its
 reason where it is known.
 
-- The completion bound of 20,000 cycles is still missed in one tiered run
-  of the CI lists, at 200 cycles downstream with every memory-port READY
-  high half the time. This is the fourth attempt at that target (the first
-  enlarged the engines' scheduler shares, the second made destination
-  writes posted and queued repacks per partition, the third added a second
-  repack engine and a wake when a repack request leaves its queue, and this
-  one keeps repack requests in one store of 64 pages shared by the
-  partitions and gives each copy engine 32 copy slots and 32 read entries,
-  with slots freed when their data returns). A repack of a class-3 page
-  takes 869 cycles at 200 cycles (`make test-move_rpk_rate`), one repack
-  queued in each of 16 partitions waits at most 6,965 cycles (`make
-  test-move_rpk_backlog`), and `tb_tier_random` with its seeds (longest
-  write 11,091 cycles), `tb_gap_tier_mix` with data seeds 1 to 4 (14,717),
-  `tb_tier_random_slow` seeds 1, 3 and 4 (17,202), `tb_bound_repack_all`
-  (36 pages waiting, 16,945), `tb_repack_many_slow` (twelve pages of one
-  partition, 13,188), `tb_stress_mix` with seeds 1 to 3 (13,621) and
-  `tb_mix_random_slow` (7,906) pass. `tb_tier_random_slow` with data seed
-  2 fails and is listed in `dv/known_failures.txt`: one write is open for
-  20,133 cycles at the check of cycle 45,056. In traced runs of this test
-  before the faster copy engine, the late writes were first writes parked
-  for a frame behind up to 57 older waiters, with frames supplied by
+- The completion bound of 20,000 cycles holds in every run of the CI lists,
+  but with little margin at 200 cycles downstream and every memory-port
+  READY high half the time: `tb_tier_random_slow` with data seed 2 has a
+  write open for 18,309 cycles, and with the RTL before the registered
+  readies of the scheduler and the compressor the same run missed the
+  bound at 20,133. In traced runs of this test the late writes were first writes
+  parked for a frame behind up to 57 older waiters, with frames supplied by
   demotions of the one promotion and demotion engine, one at a time, so a
   parked first write waits for one demotion per older waiter of its list.
-  With `+no_bound` such runs complete and pass the scoreboard and the final
-  walk, so the writes are late rather than lost. Seeds outside the CI lists
-  missed the bound before the faster copy engine (`tb_stress_mix` data
-  seeds 4 and 6 by about 8,700 cycles, `tb_gap_tier_mix` data seed 6) and
-  were not run again. The specification bounds neither the number of pages
-  that may wait for repack nor the first writes that may wait for frames,
-  so a large enough backlog misses the bound with any fixed number of
-  engines.
+  Seeds outside the CI lists missed the bound before the faster copy
+  engine (`tb_stress_mix` data seeds 4 and 6, `tb_gap_tier_mix` data seed
+  6) and were not run again. The specification bounds neither the number
+  of pages that may wait for repack nor the first writes that may wait for
+  frames, so a large enough backlog misses the bound with any fixed number
+  of engines.
 - The isolation target is missed on latency after two attempts, while
   every share holds. With partition 0 streaming incompressible writes into
   a tiered region and the victims offering 108% of their share, every one
