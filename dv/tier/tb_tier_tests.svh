@@ -1851,7 +1851,9 @@ task automatic set_class(input int r, input int pg, input int cls);
 endtask
 
 task automatic t_sweep_rest();
+  int a;
   int c;
+  int n;
 
   // six incompressible pages above the high watermark
   set_marks(0, 4, 2);
@@ -1859,6 +1861,20 @@ task automatic t_sweep_rest();
   wait_apps();
   check_rest(0, "incompressible pages");
   if (used[0] != 6) fail($sformatf("%0d frames of partition 0, expected 6", used[0]));
+
+  // a forced lap runs while the sweep rests and leaves it resting
+  a = forced_ages[0];
+  pulse_force(0);
+  n = 0;
+  while (!lapfail[0]) begin
+    step();
+    if (++n > RestLimit) fail("forced lap of a resting sweep did not fail");
+  end
+  if (forced_ages[0] - a != 6)
+    fail($sformatf("forced lap of a resting sweep made %0d look-ups, expected 6",
+                   forced_ages[0] - a));
+  check_rest(0, "after a forced lap");
+  if (used[0] != 6) fail($sformatf("%0d frames of partition 0 after the forced lap", used[0]));
 
   // quota and watermark writes wake it
   csr_part[0].chunk_quota = 27'd4096;

@@ -176,9 +176,11 @@ No timing run that buffers the netlist before it is timed was made, so the
 design's cross-unit paths are not closed at 2,222 ps by any run.
 
 `make synth-unit UNIT=<unit>` runs the same synthesis and timing on one unit
-(with the copy engine's lists for `svr_tier` and `svr_rpk`) and its inputs
-at a fixed delay of 555 ps. The following table gives each unit's latest
-run of this release, or of the previous one where it was not run again.
+(with the copy engine's lists for `svr_tier` and `svr_rpk`) against the port
+delays of `syn/constraint.sdc`. All rows but the first were made when every
+port had 555 ps outside the unit, before the links between units were split
+(section 3 of `doc/physical.rst`), so their port paths had 531 ps more than
+they have now. The following table gives each unit's latest run.
 
 | Unit | Cells | Worst setup slack | Measured by |
 |---|---|---|---|
@@ -208,15 +210,27 @@ package selects with `SVR_LAYOUT`: 2 partitions, 4 regions, 16 trackers of
 each kind and 32 entries in each scheduler queue, with every port and field
 width kept. At full size the larger units hold 100,000 to 350,000 cells, and a
 flow run of more than about 30,000 cells takes over an hour on these
-machines. `doc/physical.rst` gives the sizes and the reasons. The following
-table gives this release's runs, with the slack after global routing where
-detailed routing had not finished. Only `svr_qos` has passed every check.
+machines. `doc/physical.rst` gives the sizes, the constraints and the
+results. Every link between two units splits the period less the 50 ps
+uncertainty between its two ends (evenly, or as a table of link splits in
+the SDC gives it for links driven from registers), so unit runs that pass
+close the paths between units. The block's own ports keep 25% of the period
+outside, each unit's `rst_ni` is timed as a synchronous input from the reset
+synchronizer, and `make pnr` checks recovery and removal at every
+asynchronous reset pin at both corners. The following table gives the runs,
+all made on the RTL of commit 2a0ebce, before the registered readies of
+`svr_lcmp` and `svr_msch`, the registered mode bit of `svr_qos`, the wider
+write context and the resting sweep.
 
-| Unit | Cells after synthesis | Reached | Worst setup WC (ps) | Worst hold BC (ps) | Measured by |
-|---|---|---|---|---|---|
-| svr_qos | 3,432 | routed, every check passes (0 DRC, 52 hold buffers, setup BC +1,029.1 ps, hold WC +35.2 ps, 62 minutes) | 449.2 | 5.5 | `make pnr` |
-| svr_lcmp | 19,458 | detailed routing, stopped by the out-of-memory killer; figures after global routing | 652.3 | 8.1 | `make pnr` |
-| svr_csr | 18,013 | detailed routing, stopped at 5.1 GB to free memory; figures after global routing | 47.1 | 8.1 | `make pnr` |
+| Unit | Cells after synthesis | Reached | Setup WC / BC (ps) | Hold WC / BC (ps) | Recovery, removal | Measured by |
+|---|---|---|---|---|---|---|
+| svr_qos | 3,861 | routed, every check passes (0 DRC, 66 hold buffers, 28 minutes) | +56.2 / +182.1 | +33.0 / +5.4 | pass at both corners | `make pnr` |
+| svr_csr | 17,454 | routed, every check passes (0 DRC, 1,652 hold buffers, 82 minutes) | +41.6 / +620.1 | +49.8 / +3.3 | pass at both corners | `make pnr` |
+| svr_lcmp | 19,457 | routed, 0 DRC, setup fails on the two feedthroughs of its ready chain (since removed in the RTL) | -160.8 / -72.1 | +36.7 / +5.3 | pass at both corners | `make pnr` |
+| svr_alloc | 51,889 | clock tree synthesis; stopped in the repair after global routing | -399.6 / -202.3 | +26.2 / +5.2 | pass at both corners | `make pnr` |
+| svr_ldec | 71,963 | placement; clock tree synthesis failed (hold buffers on the RAM write data could not be placed) | +113.8 / +576.5 | +1.7 / -49.5 | pass at both corners | `make pnr` |
+| svr_hif | 55,757 | placement | -14.5 / +521.9 | -29.0 / -49.1 | removal fails at BC (-10.0 ps, ideal clocks) | `make pnr` |
+| svr_msch, svr_mdc, svr_tier, svr_rpk | 102,168, 183,047, 91,877, 159,047 | synthesis only | \- | \- | \- | `make pnr` |
 
 ## Known issues
 
@@ -279,25 +293,32 @@ reason where it is known.
   waits for retirement). `doc/microarchitecture.rst` section 8 gives the
   stages from AR to R; they add to 113 cycles, and one cycle is not placed.
   The throughput target is met.
-- Timing at 2,222 ps is not closed across units. The whole-design `make
-  synth` of the tree before this release's repack store, copy-engine and
-  descriptor-cache changes finished in 2 hours 11 minutes, and its timing,
-  taken before any buffering, gives per-unit figures from -1,460.0 ps
-  (`svr_msch`, through one buffer that alone adds 2,258.8 ps) to +309.7 ps
-  (see Results); no run that buffers first was made, and the final tree
-  was not synthesized as a whole. The scheduler's memory-port addresses
-  (`m_araddr_o`, `m_awaddr_o`) leave the line RAM's read data through two
-  multiplexers without a register. `make pnr` passes every check for
-  `svr_qos` only. `svr_lcmp` and `svr_csr` reached detailed routing, where
-  the out-of-memory killer stopped `svr_lcmp` and `svr_csr` was stopped at
-  5.1 GB to free memory, and `svr_ldec`, `svr_mdc`, `svr_hif`, `svr_msch`,
-  `svr_alloc`, `svr_tier` and `svr_rpk` were not run, because each flow
-  got a quarter to a half of a core on the shared machine and memory did
-  not allow a third flow. The `svr_ldec` macro write paths against the
-  macro clock pins are not addressed. The gate-level test (`make gate`) has
-  not run to its end: its layout-size synthesis reached the 31st kept
-  module after 2 hours 28 minutes and was stopped so that it would not
-  push the full-size synthesis into the out-of-memory killer.
+- Timing at 2,222 ps is not closed across units. `make pnr` passes every
+  check for `svr_qos` and `svr_csr` only. `svr_lcmp` is routed with 0 DRC
+  and fails setup by 160.8 ps on its ready chain, which the RTL has since
+  replaced by a registered ready and was not laid out again. `svr_alloc`
+  stopped after clock tree synthesis (-399.6 ps through the unregistered
+  pool select, see the feedthrough item), `svr_ldec` failed clock tree
+  synthesis because its RAM macro clocks arrive later than its flops' and
+  the hold buffers on the write data could not be placed, `svr_hif` was
+  placed only, and `svr_msch`, `svr_mdc`, `svr_tier` and `svr_rpk` (92,000
+  to 183,000 cells at the layout sizes) were synthesized only, because a
+  flow run of that size takes more than an hour on these machines. Every
+  run used the RTL of commit 2a0ebce. The link splits toward `svr_qos` and
+  `svr_csr` are checked at both ends only for the links between those two
+  units. The flow repairs setup only to zero, and `svr_qos` and `svr_csr`
+  were at +7.8 and +2.4 ps after global routing. The whole-design `make
+  synth` of the tree before the shared repack store finished in 2 hours 11
+  minutes, and its timing, taken before any buffering, gives per-unit
+  figures from -1,460.0 ps (`svr_msch`, through one buffer that alone adds
+  2,258.8 ps) to +309.7 ps (see Results); no run that buffers first was
+  made, and the final tree was not synthesized as a whole. The scheduler's
+  memory-port addresses (`m_araddr_o`, `m_awaddr_o`) leave the line RAM's
+  read data through two multiplexers without a register. The gate-level
+  test (`make gate`) has not run to its end: its layout-size synthesis
+  reached the 31st kept module after 2 hours 28 minutes and was stopped so
+  that it would not push the full-size synthesis into the out-of-memory
+  killer.
 - Unit sizes against 150,000 cells: `svr_msch` 265,401 cells with 184
   read entries (231,456 with 136 after this release's cleanup; each read
   entry costs about 540 cells, so the final 208 entries should give about
