@@ -165,10 +165,10 @@ point that was hit is reported, so that its line can be removed.
 -----------
 
 ``make ci`` ran the coverage stage on every test of ``make test``, on
-their fixed seeds, on the design as released, on a clean clone. 242 passed
-and four failed, each listed in ``dv/known_failures.txt``
-(``tb_tier_random``, ``tb_gap_tier_mix``, ``tb_qos_isolation``,
-``tb_qos_isolation_bg``), and the data of those four is counted. The
+their fixed seeds, on a clean clone of the design as released but for the
+last change of the unit test ``tier_sweep_rest``. 391 passed and two
+failed, each listed in ``dv/known_failures.txt`` (``tb_qos_isolation``,
+``tb_qos_isolation_bg``), and the data of those two is counted. The
 following table gives the figures. Verilator places no point on a
 continuous assignment, so the line and branch figures cover procedural code
 only. The top modules ``svr_imc``, ``svr_host_path`` and ``svr_tiering``
@@ -177,28 +177,26 @@ have no procedural code and so no point.
 =======  ==================  =====  =====================  =====  ========
 Unit     Lines hit / total   %      Branches hit / total   %      Excluded
 =======  ==================  =====  =====================  =====  ========
-alloc    720 / 728           98.9   228 / 238              95.8   129
-common   58 / 58             100.0  38 / 38                100.0  91
-csr      432 / 434           99.5   113 / 118              95.8   0
-hif      951 / 952           99.9   346 / 346              100.0  151
-lcmp     106 / 106           100.0  18 / 18                100.0  0
-ldec     349 / 349           100.0  105 / 106              99.1   23
-mdc      1,429 / 1,437       99.4   434 / 436              99.5   63
-move     536 / 541           99.1   191 / 192              99.5   24
-msch     939 / 939           100.0  257 / 258              99.6   9
-qos      30 / 30             100.0  20 / 20                100.0  28
-rpk      47 / 48             97.9   25 / 26                96.2   3
-tier     441 / 445           99.1   181 / 182              99.5   24
-all      6,038 / 6,067       99.5   1,956 / 1,978          98.9   545
+alloc    867 / 882           98.3   264 / 274              96.4   169
+common   58 / 58             100.0  38 / 38                100.0  53
+csr      445 / 447           99.6   113 / 118              95.8   0
+hif      1,004 / 1,006       99.8   351 / 352              99.7   226
+lcmp     115 / 115           100.0  24 / 24                100.0  9
+ldec     388 / 388           100.0  121 / 122              99.2   21
+mdc      1,504 / 1,511       99.5   460 / 462              99.6   196
+move     688 / 693           99.3   234 / 236              99.2   29
+msch     1,227 / 1,228       99.9   354 / 356              99.4   50
+qos      64 / 64             100.0  29 / 30                96.7   31
+rpk      202 / 203           99.5   95 / 96                99.0   55
+tier     550 / 552           99.6   211 / 212              99.5   35
+all      7,112 / 7,147       99.5   2,294 / 2,320          98.9   874
 =======  ==================  =====  =====================  =====  ========
 
-Every unit is above 90% of its lines and branches. In an earlier run, the
-unit tests alone (``make coverage-unit``) reached 99.3% of lines and 98.4%
-of branches, so the top-level tests add little code that the unit tests
-miss. All 113 cover points were hit. ``c_force_and_promote`` is hit only by
-the unit tests ``tier_force_promote`` and ``tier_engine_force_promote``,
-which raise a promotion request in the cycle that forces a partition's
-sweep.
+Every unit is above 90% of its lines and branches. 146 of the 147 cover
+points were hit in that run. The last, ``c_rest_forced`` (a forced lap
+while the sweep rests), was hit by the coverage run of ``tier_sweep_rest``
+after that test was changed to drive it (``make coverage
+COV_TESTS=tier_sweep_rest``).
 
 3 Features and Tests
 ====================

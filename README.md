@@ -129,7 +129,7 @@ that measured it.
 | Allocator ownership and conservation | pool: bounded proof passes at depth 15 (one frame pool, 2 partitions, 2-entry lines); stacks alone: proved unbounded (abc pdr) through fills, spills and stops; covers reach a kept spill and fill; planted faults fail | \- | `make formal` (in `make ci`) |
 | Regulator minimum grant through the descriptor cache's issue stage | proved unbounded (abc pdr): a waiting in-share partition is granted within NumPart dispatch slots and its operation issued within 3·NumPart issue slots other than replays; each bound less one and both planted faults fail | \- | `make formal` (in `make ci`) |
 | Mutants | 56 rows: 52 killed, 2 proved equivalent by eqy (M41, M61), 2 waived as equivalent by reasoning (M17, M66), none survived; 5 rows left the table when their lines were rewritten (M42, M46, M49, M50, M51) | survivors tested or proved, at most 2 waived | `make mutants` |
-| Coverage of every test, procedural code | 99.5% of lines, 98.9% of branches, every unit above 90%; 142 of 142 cover points hit | 90% of lines and branches in every unit, every cover point | `make coverage` (in `make ci`) |
+| Coverage of every test, procedural code | 99.5% of lines, 98.9% of branches, every unit above 90%; 147 of 147 cover points hit (146 in the `make ci` run, `c_rest_forced` in the coverage run of `tier_sweep_rest` after its last change) | 90% of lines and branches in every unit, every cover point | `make coverage` (in `make ci`) |
 
 `make synth` synthesizes the whole design with the flow's Yosys and times
 the netlist at the slow corner before placement, with ideal clocks and
@@ -431,11 +431,15 @@ reason where it is known.
 - The page-move message model leaves out hotness, multi-chunk layouts,
   host-write errors, region changes and the lap rule
   (`doc/protocol_models.rst`).
-- `make ci` on a clean clone with an empty HOME and `CI=true` took 22
-  minutes 5 seconds on this 8-core machine (lint 0:23, coverage 12:38,
-  elab 0:45, formal 10:10 and model 4:13 beside it, mutants 6:32) and about
-  143 minutes of processor time. It gave 372 passed, 0 failed and 3 known
-  failures, 142 of 142 cover points hit and 56 mutants killed, proved or
-  waived. That run was of this tree before this paragraph. A 2-core
-  machine was not measured; from the processor time it should take about
-  75 minutes.
+- `make ci` on a clean clone with an empty HOME and `CI=true` (`.ci/run`)
+  took 42 minutes 30 seconds on this 8-core machine while layout runs
+  shared it (lint 0:33, coverage 30:50, elab 1:18, formal 15:44 and model
+  9:24 beside it, mutants 11:06), about 215 minutes of processor time. It
+  gave 391 passed, 0 failed and 2 known failures, 99.5% of lines and 98.9%
+  of branches, and 56 mutants killed, proved or waived, and it failed on
+  one cover point never hit (`c_rest_forced`). That run was of this tree
+  before the last change of the unit test `tier_sweep_rest`, which now
+  drives a forced lap while the sweep rests. Its coverage run alone hits
+  the point (`make coverage COV_TESTS=tier_sweep_rest`); the full `make ci`
+  was not run again on the final tree. A 2-core machine was not measured;
+  from the processor time it should take about 110 minutes.
