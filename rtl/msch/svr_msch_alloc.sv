@@ -66,13 +66,12 @@ module svr_msch_alloc #(
       cand_valid_q <= 1'b1;
       cand_q       <= '0;
     end else begin
-      free_q <= (free_q & ~(take ? cand_mask : '0)) | release_i;
+      free_q       <= (free_q & ~(take ? cand_mask : '0)) | release_i;
+      cand_valid_q <= avail_next_o;
       if (take) begin
-        cand_valid_q <= second_valid;
-        cand_q       <= second_idx;
+        cand_q <= second_idx;
       end else if (!cand_valid_q) begin
-        cand_valid_q <= first_valid;
-        cand_q       <= first_idx;
+        cand_q <= first_idx;
       end
     end
   end

@@ -60,32 +60,31 @@ module svr_msch_post
     end
   end
 
+  logic [NumEng-1:0][PostPtrW-1:0] open_next;
+  logic [NumEng-1:0]               room_next;
+
+  always_comb begin
+    for (int e = 0; e < NumEng; e++) begin
+      open_next[e] = open_q[e] + PostPtrW'(accept_i[e])
+          - PostPtrW'(answer_q && answer_eng_q == EngW'(e));
+      room_next[e] = open_next[e] < PostPtrW'(EngPostMax);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q <= '0;
       room_q <= '1;
     end else begin
-      for (int e = 0; e < NumEng; e++) begin
-        logic [PostPtrW-1:0] open_next;
-        open_next = open_q[e] + PostPtrW'(accept_i[e])
-            - PostPtrW'(answer_q && answer_eng_q == EngW'(e));
-        open_q[e] <= open_next;
-        room_q[e] <= open_next < PostPtrW'(EngPostMax);
-      end
+      open_q <= open_next;
+      room_q <= room_next;
     end
   end
 
-  assign room_o = room_q;
-  assign open_o = open_q;
-
-  // room in the next cycle, for the registered lane ready
-  always_comb begin
-    for (int e = 0; e < NumEng; e++) begin
-      logic answer;
-      answer = answer_q && answer_eng_q == EngW'(e);
-      room_next_o[e] = open_q[e] + PostPtrW'(accept_i[e]) < PostPtrW'(EngPostMax) + PostPtrW'(answer);
-    end
-  end
+  // room in the next cycle feeds the registered lane ready
+  assign room_o      = room_q;
+  assign room_next_o = room_next;
+  assign open_o      = open_q;
 
   // ==========================================================================
   // One FIFO per engine
