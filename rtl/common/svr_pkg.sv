@@ -548,15 +548,16 @@ package svr_pkg;
     logic [MemLineW-1:0]   desc_line;
   } svr_eop_t;
 
-  typedef enum logic [2:0] {
-    EngOk      = 3'd0,
-    EngBusy    = 3'd1,              // lock: page locked by the other engine
-    EngPoison  = 3'd2,              // lock or commit: page poisoned
-    EngDirty   = 3'd3,              // commit: dirty lines, see dirty
-    EngStale   = 3'd4,              // age: entry no longer the partition's uncompressed page
-    EngFreed   = 3'd5,              // age: all lines zero, frame freed, ring bit cleared
-    EngDemote  = 3'd6,              // age: hotness zero or forced, demotion candidate
-    EngKeep    = 3'd7               // age: hotness aged, append again
+  typedef enum logic [3:0] {
+    EngOk       = 4'd0,
+    EngBusy     = 4'd1,             // lock: page locked by the other engine
+    EngPoison   = 4'd2,             // lock or commit: page poisoned
+    EngDirty    = 4'd3,             // commit: dirty lines, see dirty
+    EngStale    = 4'd4,             // age: entry no longer the partition's uncompressed page
+    EngFreed    = 4'd5,             // age: all lines zero, frame freed, ring bit cleared
+    EngDemote   = 4'd6,             // age: hotness zero or forced, demotion candidate
+    EngKeep     = 4'd7,             // age: hotness aged or page locked by a move, append again
+    EngFetchErr = 4'd8              // age: descriptor fetch failed, nothing changed, append again
   } svr_eng_st_e;
 
   typedef struct packed {

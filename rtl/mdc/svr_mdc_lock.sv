@@ -285,7 +285,7 @@ module svr_mdc_lock
         end
         LopAge: begin
           if (m_req_i.fail) begin
-            rsp_o.status = EngKeep;
+            rsp_o.status = EngFetchErr;
           end else if (!(m_desc_i.tier && m_desc_i.part == m_req_i.cop.lop.part && m_desc_i.ring)) begin
             // The ring bit of another partition's uncompressed page belongs
             // to that partition's ring entry and is left alone.

@@ -52,6 +52,14 @@ module svr_mdc_lock_chk
     !(lock_valid_q[0] && lock_valid_q[1] && pin_idx_q[0] == pin_idx_q[1]))
   else $fatal(1, "%m: a_lock_exclusive");
 
+  // A look-up of the sweep answers EngFetchErr exactly when its descriptor
+  // fetch failed, and then changes no descriptor
+  a_age_fetch_err :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_valid_o && rsp_o.op == LopAge |->
+      (rsp_o.status == EngFetchErr) == m_req_i.fail && !(m_req_i.fail && change_o))
+  else $fatal(1, "%m: a_age_fetch_err");
+
   // Responses and descriptor changes come only from an engine op in the slot
   a_rsp_in_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -104,6 +112,10 @@ module svr_mdc_lock_chk
   c_age_demote :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     rsp_valid_o && rsp_o.op == LopAge && rsp_o.status == EngDemote);
+
+  c_age_fetch_err :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_valid_o && rsp_o.op == LopAge && rsp_o.status == EngFetchErr);
 
   c_age_keep :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -526,7 +526,9 @@ module svr_tier_sweep
     // a held region and saw no change of p puts the sweep of p to rest. A
     // demotion given back to another demotion does not count, because two
     // partitions short of tokens could hand their demotions to each other
-    // for ever.
+    // for ever. Nor does a look-up whose descriptor fetch failed
+    // (EngFetchErr): it changed nothing, and a descriptor line that always
+    // fails would keep the sweep awake for ever.
     assign kept_now    = rsp_fire && mdc_eng_rsp_i.status == EngKeep && part_q == PartW'(p);
     assign hold_now    = (pass && part_q == PartW'(p)) ||
                          (dem_hold_skip && dem_pg_q.part == PartW'(p));
