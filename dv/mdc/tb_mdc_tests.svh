@@ -1367,6 +1367,7 @@
   `SVR_MDC_TEST("mdc_tier_commit_poison", test_tier_commit_poison())
   `SVR_MDC_TEST("mdc_tier_clear_locked",  test_tier_clear_locked())
   `SVR_MDC_TEST("mdc_tier_age",           test_tier_age())
+  `SVR_MDC_TEST("mdc_tier_age_fetch_err", test_tier_age_fetch_err())
   `SVR_MDC_TEST("mdc_tier_hot",           test_tier_hot())
   `SVR_MDC_TEST("mdc_tier_pipe_stall",    test_tier_pipe_stall())
   `SVR_MDC_TEST("mdc_tier_copy_pend",     test_tier_copy_pend())

@@ -1235,6 +1235,87 @@
   endtask
 
   // ==========================================================================
+  // Sweep look-ups whose descriptor fetch fails
+  // ==========================================================================
+  // Each failed look-up answers EngFetchErr, logs code 3 once at the
+  // descriptor's address and changes nothing, whatever the answer of a clean
+  // fetch would have been. The clean look-ups after it find the descriptors
+  // as they were.
+  task automatic test_tier_age_fetch_err();
+    logic [MemLineW-1:0] pg[4];
+    svr_ersp_t           r;
+    svr_eop_t            o;
+    svr_desc_t           d;
+    int unsigned         errs0;
+    int unsigned         fills0;
+    t_setup();
+    lat_min = 30;
+    lat_max = 30;
+    for (int i = 0; i < 4; i++) pg[i] = t_line(90 + i);
+    // 0: hot page, would be aged
+    t_preset(pg[0], t_uncomp(1, 90));
+    // 1: hotness 0, would be demoted
+    d = t_uncomp(1, 91);
+    d.hotness = 0;
+    t_preset(pg[1], d);
+    // 2: every class 0, would be freed
+    d = t_uncomp(1, 92);
+    d.cls = '0;
+    t_preset(pg[2], d);
+    // 3: hot page under a forced age, would be demoted
+    t_preset(pg[3], t_uncomp(1, 93));
+
+    // failed fetches, the last one forced
+    for (int i = 0; i < 4; i++) fill_err_line[pg[i]] = 1'b1;
+    free_q.delete();
+    append_q.delete();
+    for (int i = 0; i < 4; i++) begin
+      errs0  = err_log.size();
+      fills0 = fill_count.exists(pg[i]) ? fill_count[pg[i]] : 0;
+      o = t_eop(LopAge, 0, pg[i], 1);
+      o.force_age = i == 3;
+      t_eng(0, o, r);
+      t_expect_status(r, EngFetchErr, $sformatf("age %0d with a failed fetch", i));
+      repeat (5) @(posedge clk);
+      if (fill_count[pg[i]] != fills0 + 1) fail($sformatf("age %0d: %0d fetches", i,
+                                                           fill_count[pg[i]] - fills0));
+      if (err_log.size() != errs0 + 1 || err_log[$].code != ErrDescFill ||
+          err_log[$].addr != HostAddrW'(mem_line_addr(pg[i])))
+        fail($sformatf("age %0d: fill error not logged once at the descriptor", i));
+    end
+    if (free_q.size() != 0) fail("frame freed by a failed look-up");
+    if (append_q.size() != 0) fail("append raised by a failed look-up");
+    flush();
+    for (int i = 0; i < 4; i++) begin
+      if (wb_count.exists(pg[i])) fail($sformatf("descriptor %0d written back after a failed look-up", i));
+      if (mem_get(pg[i]) != tm[pg[i]]) fail($sformatf("descriptor %0d changed in DRAM", i));
+    end
+
+    // clean fetches find every descriptor unchanged
+    for (int i = 0; i < 4; i++) fill_err_line.delete(pg[i]);
+    t_eng(0, t_eop(LopAge, 0, pg[0], 1), r);
+    t_expect_status(r, EngKeep, "clean age of the hot page");
+    if (r.desc != tm[pg[0]]) fail("hot page: descriptor found after the failed look-up");
+    tm[pg[0]].hotness = tm[pg[0]].hotness - 1;
+    t_eng(0, t_eop(LopAge, 0, pg[1], 1), r);
+    t_expect_status(r, EngDemote, "clean age of the cold page");
+    if (r.desc != tm[pg[1]]) fail("cold page: descriptor found after the failed look-up");
+    t_eng(0, t_eop(LopAge, 0, pg[2], 1), r);
+    t_expect_status(r, EngFreed, "clean age of the all-zero page");
+    repeat (5) @(posedge clk);
+    if (free_q.size() != 1 || free_q[0].ptr[0] != tm[pg[2]].chunk[0] || free_q[0].part != 1)
+      fail("all-zero page: frame free after the clean look-up");
+    tm[pg[2]] = '0;
+    o = t_eop(LopAge, 0, pg[3], 1);
+    o.force_age = 1;
+    t_eng(0, o, r);
+    t_expect_status(r, EngDemote, "clean forced age of the hot page");
+    if (r.desc != tm[pg[3]]) fail("forced page: descriptor found after the failed look-up");
+    flush();
+    foreach (tm[line]) if (mem_get(line) != tm[line]) fail($sformatf("DRAM descriptor %h", line));
+  endtask
+
+  // ==========================================================================
   // Frees of all-zero pages against their answers
   // ==========================================================================
   // The sweep counts an all-zero page's frame itself from its answer until
