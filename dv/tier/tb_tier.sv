@@ -222,6 +222,7 @@ module tb_tier;
   age_mode_e age_mode = AgeModel;
   svr_desc_t desc_m[longint];
   bit locked_m[longint];
+  bit fetch_err_m[longint];
   longint fail_commit_key = -1;
   int unsigned mdc_ready_pct = 70;
 
@@ -549,6 +550,9 @@ module tb_tier;
           r.status = EngStale;
         end else if (age_mode == AgeKeep) begin
           r.status = EngKeep;
+        end else if (fetch_err_m.exists(k)) begin
+          // the descriptor fetch failed: nothing changes
+          r.status = EngFetchErr;
         end else if (!(d.tier && d.part == op.part && d.ring)) begin
           if (d.ring && !(d.tier && d.part == op.part)) d.ring = 1'b0;
           r.status = EngStale;

@@ -1932,6 +1932,94 @@ task automatic t_sweep_rest();
 endtask
 
 // ==========================================================================
+// Rest over a page whose descriptor fetch always fails
+// ==========================================================================
+// The failed look-up appends the page again but is no progress, so the sweep
+// rests with the page still in its ring and looks it up once per lap after
+// a change, and once in a forced lap.
+function automatic bit ring_names(input int p, input int r, input int pg);
+  foreach (ring_ref[p][i])
+  if (!ring_ref[p][i].lost && ring_ref[p][i].pg.region == r && ring_ref[p][i].pg.page == pg)
+    return 1'b1;
+  return 1'b0;
+endfunction
+
+task automatic check_ring_kept(input int p, input int r, input int pg, input int pages,
+                               input string what);
+  if (ref_live(p) != pages || int'(dut.u_ring.count_o[p]) != pages)
+    fail($sformatf("%s: ring %0d holds %0d entries (reference %0d), expected %0d", what, p,
+                   dut.u_ring.count_o[p], ref_live(p), pages));
+  if (!ring_names(p, r, pg)) fail($sformatf("%s: entry of page %0d lost", what, pg));
+endtask
+
+task automatic t_sweep_rest_fetch_err();
+  localparam int P = 3;
+  localparam int R = 2;
+  localparam int Bad = 905;
+  longint k;
+  svr_desc_t d0;
+  int a;
+  int f;
+  int n;
+  int fails;
+
+  // five incompressible pages and one compressible page whose fetch fails
+  set_marks(P, 4, 2);
+  for (int i = 0; i < 5; i++) add_page(P, R, 900 + i, 0, 2);
+  add_page(P, R, Bad, 0, 1);
+  k = key(RegionW'(R), PageIdxW'(Bad));
+  fetch_err_m[k] = 1'b1;
+  d0 = get_desc(k);
+  wait_apps();
+  check_rest(P, "failed fetch");
+  if (count_ages(R, Bad) == 0) fail("page with the failed fetch never looked up");
+  if (count_cmds(P, Bad) != 0 || get_desc(k) != d0) fail("page with the failed fetch changed");
+  if (used[P] != 6) fail($sformatf("%0d frames of partition %0d, expected 6", used[P], P));
+  check_ring_kept(P, R, Bad, 6, "at rest");
+
+  // a watermark write wakes it for exactly one lap
+  a = ages[P];
+  f = count_ages(R, Bad);
+  csr_part[P].frame_high = 24'd5;
+  check_wake(P, "high watermark moved");
+  if (ages[P] - a != 6 || count_ages(R, Bad) - f != 1)
+    fail($sformatf("wake lap made %0d look-ups, %0d of the failing page; expected 6 and 1",
+                   ages[P] - a, count_ages(R, Bad) - f));
+  check_ring_kept(P, R, Bad, 6, "after the wake");
+
+  // a forced lap looks the page up once more and frees nothing, so it fails
+  a = forced_ages[P];
+  f = count_ages(R, Bad);
+  fails = lap_fails[P];
+  pulse_force(P);
+  n = 0;
+  while (!lapfail[P]) begin
+    step();
+    if (++n > RestLimit) fail("forced lap over the failing page did not fail");
+  end
+  if (forced_ages[P] - a != 6 || count_ages(R, Bad) - f != 1)
+    fail($sformatf("forced lap made %0d look-ups, %0d of the failing page; expected 6 and 1",
+                   forced_ages[P] - a, count_ages(R, Bad) - f));
+  step(10);
+  if (lap_fails[P] != fails + 1) fail("no lap_fail pulse for the forced lap");
+  check_rest(P, "after a forced lap");
+  if (used[P] != 6 || get_desc(k) != d0) fail("forced lap changed the failing page");
+  check_ring_kept(P, R, Bad, 6, "after the forced lap");
+
+  // once the fetch succeeds, the next change lets the page be demoted
+  fetch_err_m.delete(k);
+  a = count_cmds(P, Bad);
+  csr_part[P].frame_low = 24'd1;
+  check_wake(P, "low watermark moved");
+  if (count_cmds(P, Bad) - a != 1 || get_desc(k).tier)
+    fail("page not demoted after its fetch succeeded");
+  if (used[P] != 5) fail($sformatf("%0d frames of partition %0d after the demotion", used[P], P));
+  if (lapfail[P]) fail("lapfail kept after a frame was freed");
+
+  drain();
+endtask
+
+// ==========================================================================
 // Test processes
 // ==========================================================================
 // Every test runs from a process of its own, because Verilator inlines the
@@ -1981,3 +2069,4 @@ end
 `SVR_TIER_TEST("tier_sweep_low",       t_sweep_low())
 `SVR_TIER_TEST("tier_clear_low",       t_clear_low())
 `SVR_TIER_TEST("tier_sweep_rest",      t_sweep_rest())
+`SVR_TIER_TEST("tier_sweep_rest_fetch_err", t_sweep_rest_fetch_err())
