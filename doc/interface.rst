@@ -867,14 +867,15 @@ The unforced sweep of a partition runs in laps. Each lap looks up the
 entries that the ring and the sweep hold when it begins, a lap over an empty
 ring ends at once, and a lap has the duration bound of a forced lap given
 below. A lap puts the sweep to rest when it freed no frame, kept no page (a
-look-up that decremented the hotness, found the page locked by a move or
-failed to fetch the descriptor), passed over no entry of a held region,
-gave no demotion back for a hold and saw no change of the partition. A
-demotion that was skipped, aborted or given way to another demotion
-(section 12.5) frees nothing. A resting sweep looks up no page and starts
-no demotion, and its ``TIER_IDLE`` bit reads idle. Any of the following
-changes of the partition ends the rest, and a change during a lap makes
-another lap follow it:
+look-up that decremented the hotness or found the page locked by a move),
+passed over no entry of a held region, gave no demotion back for a hold
+and saw no change of the partition. A demotion that was skipped, aborted or
+given way to another demotion (section 12.5) frees nothing. A look-up whose
+descriptor fetch failed (code 3, section 9) changes nothing and appends the
+page again, and it neither keeps nor frees a page. A resting sweep looks up
+no page and starts no demotion, and its ``TIER_IDLE`` bit reads idle. Any of
+the following changes of the partition ends the rest, and a change during a
+lap makes another lap follow it:
 
 * its frames in use change (a frame is taken or freed),
 * a page that takes a frame is appended to its ring,
@@ -885,11 +886,15 @@ another lap follow it:
 With no host traffic and no such write, the sweep of a partition therefore
 rests at the end of the lap that follows its last lap that freed a frame,
 kept a page or saw a change. This holds also when its remaining pages
-cannot be demoted, or when no ring entry names them after a ring access
-error (code 11), so the wait of section 11.3 ends. A page that host writes
-made compressible while the sweep rests is looked up after the next change.
-Forced laps (section 12.3) run whether the sweep rests or not (``make
-test-tier_sweep_rest``).
+cannot be demoted, when their descriptor fetches fail, or when no ring
+entry names them after a ring access error (code 11), so the wait of
+section 11.3 ends. A page that host writes made compressible while the
+sweep rests, and a page whose descriptor fetch failed, are looked up again
+in the lap that follows the next change. Forced laps (section 12.3) run
+whether the sweep rests or not (``make test-tier_sweep_rest``), and a
+forced lap looks up a page whose fetch fails like any other, so a lap
+whose remaining pages all fail or cannot be demoted frees no frame
+(``make test-tier_sweep_rest_fetch_err``).
 
 A forced lap of a partition begins by counting the entries of its ring plus
 its entries still in the sweep, and it looks up exactly that many entries

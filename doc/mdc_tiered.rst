@@ -213,7 +213,8 @@ Operation      Effect in the modify slot                                        
                released, wake, commit mop sent to ``svr_ldec``
 ``LopAbort``   lock and pin released if held, wake; from engine 1 with               ``EngOk``
                ``op.force_age``: frame wait of ``op.part`` set and its sweep forced
-``LopAge``     not ``op.part``'s uncompressed page with ring bit: ring bit cleared   ``EngStale``
+``LopAge``     fill failed: nothing changed                                          ``EngFetchErr``
+               not ``op.part``'s uncompressed page with ring bit: ring bit cleared   ``EngStale``
                if set and the page is not ``op.part``'s uncompressed page
                locked by either engine                                               ``EngKeep``
                every class 0: frame freed (charged to ``op.part``), descriptor 0     ``EngFreed``
@@ -221,10 +222,13 @@ Operation      Effect in the modify slot                                        
                else hotness decremented                                              ``EngKeep``
 =============  ====================================================================  =====================
 
-The response descriptor is the one the operation found in the modify slot.
-A sweep look-up whose fill failed is answered ``EngKeep`` so that the ring
-entry is kept. A host write error that poisons a locked page sets the
-poisoned-during-move bit as well as the descriptor's poison bit.
+The response descriptor is the one the operation found in the modify slot,
+and it is not defined after a failed fill. A sweep look-up whose fill failed
+is answered ``EngFetchErr`` and leaves the descriptor, the frame and the
+ring bit alone. The fill logs ``ErrDescFill`` once, and the sweep appends
+the page again without counting it as kept (``mdc_tier_age_fetch_err``). A
+host write error that poisons a locked page sets the poisoned-during-move
+bit as well as the descriptor's poison bit.
 
 The frame wait of a partition marks that its last repack became a promotion
 and found no frame. Every other ``LopAbort`` or ``LopCommit`` of engine 1

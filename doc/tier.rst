@@ -257,7 +257,9 @@ Answer         Action
 =============  ==============================================================
 EngFreed       dropped, counts as a frame freed for the lap
 EngStale       dropped
-EngKeep        appended again
+EngKeep        appended again, counts as a kept page for the lap
+EngFetchErr    appended again (the descriptor fetch failed and nothing
+               changed), counts as neither freed nor kept
 EngDemote      held as the one demotion of the sweep until the engine is free
 other          appended again
 =============  ==============================================================
@@ -311,8 +313,11 @@ in between would miss it.
 
 A demotion that gave way to another demotion for want of tokens does not
 keep the sweep awake, because two partitions short of tokens could
-otherwise hand their demotions to each other without end. Its page stays in
-the ring and is looked up in the next lap after a wake.
+otherwise hand their demotions to each other without end. Nor does a
+look-up answered EngFetchErr, because a descriptor line that always fails
+would otherwise keep the sweep of p awake, with a fill error logged on every
+look-up. In both cases the page stays in the ring and is looked up in the
+next lap after a wake, and in every forced lap.
 
 5 Forced Sweep and Laps
 =======================
@@ -565,6 +570,12 @@ Test                            Checks
                                 ring entry; quota, reservation and watermark changes, a new
                                 page (which is demoted) and a freed frame each wake it for at
                                 least one look-up
+``tier_sweep_rest_fetch_err``   over five incompressible pages and one whose look-up answers
+                                EngFetchErr, the sweep rests as above with all six entries in
+                                the ring; a watermark write wakes it for exactly one lap of six
+                                look-ups, one of them of the failing page; a forced lap looks
+                                each page up once and fails; once the fetch succeeds, the next
+                                change demotes the page
 ``tier_dem_wait``               a demotion without tokens waits 5,000 cycles with its lap open,
                                 then runs without a second look-up; it gives way in the next
                                 cycle to a demotion of another partition, whose lap then fails
@@ -577,7 +588,7 @@ Test                            Checks
 ``tier_random``                 16 partitions, all of the above at random with short region
                                 holds, fixed seed
 ``tier_random_asap7``           ``tier_random`` with the RAM wrappers tiled from the macro models
-``tier_engine_*``               fifteen of the tests with the copy engine of ``rtl/move``
+``tier_engine_*``               sixteen of the tests with the copy engine of ``rtl/move``
 ==============================  ==============================================================
 
 Every test passes. The ``tier_engine_*`` targets are defined while
@@ -615,7 +626,7 @@ flat, pop choice registered one-hot,       123,056  +422.9 ps            ``NUM_C
 spill and fill counts per partition
 as above, hierarchical                     153,674  +139.5 ps            ``SYNTH_HIERARCHICAL=1 NUM_CORES=2 make
                                                                          synth-unit UNIT=tier``
-flat, the unit as this document gives it  129,107  +352.9 ps            ``NUM_CORES=2 make synth-unit UNIT=tier``
+flat, the unit as this document gives it   129,107  +352.9 ps            ``NUM_CORES=2 make synth-unit UNIT=tier``
 =========================================  =======  ===================  ==============================================
 
 In the first two flat runs the worst path runs from the sweep's held entry

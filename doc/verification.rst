@@ -196,7 +196,12 @@ Every unit is above 90% of its lines and branches. 146 of the 147 cover
 points were hit in that run. The last, ``c_rest_forced`` (a forced lap
 while the sweep rests), was hit by the coverage run of ``tier_sweep_rest``
 after that test was changed to drive it (``make coverage
-COV_TESTS=tier_sweep_rest``).
+COV_TESTS=tier_sweep_rest``). The points ``c_age_fetch_err`` and ``c_rest_after_fetch_err`` were added
+after that run. They were hit by the coverage run of the tests that drive
+them (``make coverage COV_TESTS="mdc_tier_age_fetch_err
+tier_sweep_rest_fetch_err tier_sweep_rest mdc_tier_age"``), which also hit
+every other point of ``svr_tier_sweep_chk``. The table figures above are
+those of the full run.
 
 3 Features and Tests
 ====================
@@ -342,6 +347,10 @@ Sweep rings and laps           12.6          ``tier_ring_basic``, ``tier_ring_on
                                              ``tier_sweep_watermark``, ``tier_stale``,
                                              ``tier_zero_free``, ``tier_random``,
                                              ``tier_engine_*``
+Sweep rest, failed descriptor  12.6, 9       ``tier_sweep_rest``,                        ``tb_quiesce_incompressible``,
+fetch in a look-up                           ``tier_sweep_rest_fetch_err``,              ``tb_quiesce_class2``,
+                                             ``mdc_tier_age_fetch_err``                  ``tb_quiesce_ring_err``,
+                                                                                         ``tb_quiesce_rearm``
 Stack and ring errors          12.7          ``alloc_spill_err``, ``alloc_fill_err``,    ``tb_tier_stack_err``,
                                              ``tier_ring_err``                           ``tb_tier_fill_err``
 Descriptor write-back error    9, 12.4       ``mdc_wb_err``                              ``tb_tier_wb_err``
@@ -622,6 +631,8 @@ Cover point                Case                                           Hit by
 ``c_age_freed``            a sweep look-up frees an all-zero page         ``mdc_tier_age``,
                                                                           ``tb_tier_frame_reuse``
 ``c_age_demote``           a sweep look-up picks a page to demote         ``tb_tier_promote_demote``
+``c_age_fetch_err``        a sweep look-up finds its descriptor fetch     ``mdc_tier_age_fetch_err``
+                           failed
 ``c_age_keep``             a sweep look-up ages a page and keeps it       ``tb_tier_random``
 =========================  =============================================  ==========================
 
@@ -629,56 +640,65 @@ Cover point                Case                                           Hit by
 ----------------------------------------
 
 The following table lists the cover points of the descriptor cache
-(``svr_mdc_chk``) and the tiering unit (``svr_tier_chk``).
+(``svr_mdc_chk``) and the tiering unit (``svr_tier_chk`` and
+``svr_tier_sweep_chk``).
 
-=======================  ===========================================  =============================
-Cover point              Case                                         Hit by
-=======================  ===========================================  =============================
-``c_nack_mshr``          a host operation is refused for an MSHR      ``mdc_nack``
-``c_nack_frame``         a first write finds no frame and parks       ``tb_tier_quota_park``
-``c_nack_move``          a write waits for the end of a move          ``tb_tier_move_hold``
-``c_nack_repack``        a write waits for a repack                   ``tb_tier_slots_repack``
-``c_nack_ring``          an append finds its sweep ring busy          ``mdc_tier_place``
-``c_space_frame_wait``   a frame-wait write is answered SLVERR (code  ``tb_tier_quota_lap``
-                         13)
-``c_space_stored``       a write to a page with chunks is answered    ``tb_tier_quota_drop_repack``
-                         SLVERR (code 13)
-``c_force_sweep``        a partition's sweep is forced                ``tb_tier_quota_park``
-``c_lap_failed``         a lap frees no frame (both checkers)         ``tb_tier_quota_lap``
-``c_lap_frees_frame``    a frame is freed while the sweep is forced   ``tier_force_lap``
-``c_force_released``     a forced sweep ends without a lap failure    ``tier_force_lap``
-``c_capacity_failed``    a repack aborts for capacity                 ``tb_tier_quota_drop_repack``
-``c_promote_request``    a page reaches the promotion threshold       ``mdc_tier_hot``
-``c_repack_request``     a repack is requested                        ``tb_tier_slots_repack``
-``c_clear_failed``       a page clear gives up                        ``mdc_clear_pinned``
-``c_victim_blocked``     no way of a set can be replaced              ``mdc_clear_traffic``,
-                                                                      ``tb_evict``
-``c_mshr_all_busy``      every MSHR is in use                         ``mdc_random``
-``c_resv_held``          a refused tracker holds the MSHR             ``mdc_nack_order``
-                         reservation
-``c_resv_moved``         the reserved tracker is refused in another   ``mdc_resv_move``
-                         partition
-``c_zero_free_now``      an all-zero page's free is taken in the      ``mdc_tier_zero_free``
-                         cycle of its answer
-``c_zero_free_queued``   an all-zero page's free queues behind        ``mdc_tier_zero_free``
-                         another
-``c_copy_pin_pending``   a copy read waits for its pinned way to      ``mdc_tier_copy_pend``
-                         settle behind a replayed lock
-``c_forced_look_up``     a sweep look-up is forced                    ``tier_force_lap``
-``c_force_and_promote``  a forced sweep meets a promotion request     ``tier_force_promote``
-``c_promote_of_forced``  a promotion of a forced partition is         ``tier_force_promote``
-                         dropped
-``c_park_after_lapfail`` a write parks while its partition's last     ``tier_lapfail_fresh``
-                         lap failed
-``c_offer_hidden``       an offer is hidden while another source      ``alloc_random``
-                         waits for its stack
-``c_demote_start``       the sweep starts a demotion                  ``tier_age_demote``
-``c_promote_start``      the tiering unit starts a promotion          ``tier_promo_dup``
-``c_move_withheld``      a move is withheld for a region commit       ``tier_engine_random``,
-                                                                      ``tb_tier_commit_move``
-``c_ring_write``         a ring spill to DRAM                         ``tier_ring_basic``
-``c_ring_read``          a ring fill from DRAM                        ``tier_ring_basic``
-=======================  ===========================================  =============================
+==========================  ===========================================  =============================
+Cover point                 Case                                         Hit by
+==========================  ===========================================  =============================
+``c_nack_mshr``             a host operation is refused for an MSHR      ``mdc_nack``
+``c_nack_frame``            a first write finds no frame and parks       ``tb_tier_quota_park``
+``c_nack_move``             a write waits for the end of a move          ``tb_tier_move_hold``
+``c_nack_repack``           a write waits for a repack                   ``tb_tier_slots_repack``
+``c_nack_ring``             an append finds its sweep ring busy          ``mdc_tier_place``
+``c_space_frame_wait``      a frame-wait write is answered SLVERR (code  ``tb_tier_quota_lap``
+                            13)
+``c_space_stored``          a write to a page with chunks is answered    ``tb_tier_quota_drop_repack``
+                            SLVERR (code 13)
+``c_force_sweep``           a partition's sweep is forced                ``tb_tier_quota_park``
+``c_lap_failed``            a lap frees no frame (both checkers)         ``tb_tier_quota_lap``
+``c_lap_frees_frame``       a frame is freed while the sweep is forced   ``tier_force_lap``
+``c_force_released``        a forced sweep ends without a lap failure    ``tier_force_lap``
+``c_capacity_failed``       a repack aborts for capacity                 ``tb_tier_quota_drop_repack``
+``c_promote_request``       a page reaches the promotion threshold       ``mdc_tier_hot``
+``c_repack_request``        a repack is requested                        ``tb_tier_slots_repack``
+``c_clear_failed``          a page clear gives up                        ``mdc_clear_pinned``
+``c_victim_blocked``        no way of a set can be replaced              ``mdc_clear_traffic``,
+                                                                         ``tb_evict``
+``c_mshr_all_busy``         every MSHR is in use                         ``mdc_random``
+``c_resv_held``             a refused tracker holds the MSHR             ``mdc_nack_order``
+                            reservation
+``c_resv_moved``            the reserved tracker is refused in another   ``mdc_resv_move``
+                            partition
+``c_zero_free_now``         an all-zero page's free is taken in the      ``mdc_tier_zero_free``
+                            cycle of its answer
+``c_zero_free_queued``      an all-zero page's free queues behind        ``mdc_tier_zero_free``
+                            another
+``c_copy_pin_pending``      a copy read waits for its pinned way to      ``mdc_tier_copy_pend``
+                            settle behind a replayed lock
+``c_forced_look_up``        a sweep look-up is forced                    ``tier_force_lap``
+``c_force_and_promote``     a forced sweep meets a promotion request     ``tier_force_promote``
+``c_promote_of_forced``     a promotion of a forced partition is         ``tier_force_promote``
+                            dropped
+``c_park_after_lapfail``    a write parks while its partition's last     ``tier_lapfail_fresh``
+                            lap failed
+``c_offer_hidden``          an offer is hidden while another source      ``alloc_random``
+                            waits for its stack
+``c_demote_start``          the sweep starts a demotion                  ``tier_age_demote``
+``c_promote_start``         the tiering unit starts a promotion          ``tier_promo_dup``
+``c_move_withheld``         a move is withheld for a region commit       ``tier_engine_random``,
+                                                                         ``tb_tier_commit_move``
+``c_ring_write``            a ring spill to DRAM                         ``tier_ring_basic``
+``c_ring_read``             a ring fill from DRAM                        ``tier_ring_basic``
+``c_rest``                  an unforced sweep rests                      ``tier_sweep_rest``,
+                                                                         ``tier_sweep_rest_fetch_err``
+``c_rest_wake``             a change of the partition ends a rest        ``tier_sweep_rest``,
+                                                                         ``tier_sweep_rest_fetch_err``
+``c_rest_forced``           a forced lap runs while the sweep rests      ``tier_sweep_rest``,
+                                                                         ``tier_sweep_rest_fetch_err``
+``c_rest_after_fetch_err``  an unforced lap in which a look-up found     ``tier_sweep_rest_fetch_err``
+                            its descriptor fetch failed ends in rest
+==========================  ===========================================  =============================
 
 The following table lists the cover points of the repack unit
 (``svr_rpk_chk`` and ``svr_rpk_store_chk``).

@@ -361,13 +361,11 @@ reason where it is known.
   region's ring entries back onto the ring in order, and a ring that holds
   only such entries keeps cycling them until the commit ends.
 - An unforced sweep rests after a lap that freed nothing (interface
-  specification, section 12.6), but a look-up whose descriptor fetch fails
-  counts as a kept page, so a page whose descriptor can never be fetched
-  keeps its partition's sweep awake. A demotion that gave way to another
-  demotion for tokens, or found no room above the low watermark, lets the
-  sweep rest, and the page waits for the next change of the partition; a
-  host write that makes a resting partition's page compressible is no such
-  change. The wake detection keeps registered copies of six partition
+  specification, section 12.6). A look-up whose descriptor fetch failed, a
+  demotion that gave way to another demotion for tokens, and one that found
+  no room above the low watermark all let the sweep rest, and the page waits
+  for the next change of the partition. A host write that makes a resting
+  partition's page compressible is no such change. The wake detection keeps registered copies of six partition
   registers and the frame count (175 bits per partition) in `svr_tier`,
   where a write pulse from `svr_csr` would be smaller; it has not been
   synthesized.
