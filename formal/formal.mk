@@ -1,5 +1,5 @@
 # ============================================================================
-# formal.mk : hazard-order proof and its simulation check
+# formal.mk : unit proofs and their simulation checks
 # ============================================================================
 
 HAZ_SVA_SRC := rtl/common/svr_pkg.sv rtl/hif/svr_hif_ffs.sv rtl/hif/svr_hif_pick.sv \
@@ -16,6 +16,21 @@ $(HAZ_SVA_BIN): $(HAZ_SVA_SRC)
 test-haz_sva: $(HAZ_SVA_BIN)
 	$(HAZ_SVA_BIN) $(VL_RUN_ARGS) +SEED=1
 
+# Sweep rest properties at full size with random episodes
+SWEEP_SVA_SRC := rtl/common/svr_pkg.sv rtl/tier/svr_tier_pkg.sv rtl/tier/svr_tier_sweep.sv \
+                 rtl/tier/svr_tier_sweep_chk.sv formal/tier/svr_tier_sweep_prop.sv \
+                 formal/tier/tb_sweep_rest_sva.sv
+SWEEP_SVA_BIN := $(BUILD)/formal/sweep_rest_sva/Vtb_sweep_rest_sva
+
+TESTS += sweep_rest_sva
+
+$(SWEEP_SVA_BIN): $(SWEEP_SVA_SRC)
+	$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb_sweep_rest_sva -Mdir $(BUILD)/formal/sweep_rest_sva \
+	  -o Vtb_sweep_rest_sva $(SWEEP_SVA_SRC)
+
+test-sweep_rest_sva: $(SWEEP_SVA_BIN)
+	$(SWEEP_SVA_BIN) $(VL_RUN_ARGS) +SEED=1
+
 # The proofs of CI, one after another
 .PHONY: formal
 formal:
@@ -23,6 +38,7 @@ formal:
 	bash formal/alloc/run_alloc_formal.sh
 	bash formal/qos/run_qos_formal.sh
 	bash formal/mdc/run_mdc_formal.sh
+	bash formal/tier/run_tier_formal.sh
 
 # Bounded check at four read and two write trackers, about 20 minutes
 .PHONY: formal-large
@@ -43,3 +59,8 @@ formal-qos:
 .PHONY: formal-mdc
 formal-mdc:
 	bash formal/mdc/run_mdc_formal.sh
+
+# Rest of the undisturbed sweep
+.PHONY: formal-tier
+formal-tier:
+	bash formal/tier/run_tier_formal.sh
