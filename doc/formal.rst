@@ -305,17 +305,214 @@ sends the engines' turn back to engine 0 after every internal operation, so
 that engine 0 wins every engine slot that follows one (``a_eng_turn`` or
 ``a_eng_wait``).
 
-5 Runs and Tools
+5 Resting Sweep
+===============
+
+``make formal-tier`` proves on ``svr_tier_sweep`` alone that an undisturbed
+unforced sweep comes to rest within a fixed number of cycles, stays at rest,
+and appends the entry of a failed look-up again (interface specification,
+section 12.6). The rest rule depends on what the sweep counts as a kept or
+freed page, so the environment answers look-ups only with the outcomes that
+keep and free nothing. The property module ``svr_tier_sweep_prop`` holds the
+assumptions and the properties, and the harness ``svr_tier_sweep_fv`` connects
+it to the sweep. The same module runs in Verilator as concurrent SVA, at the
+proof size and at full size.
+
+5.1 Proof size
+--------------
+
+The proof reads a copy of ``svr_pkg`` in which six constants are replaced.
+The following table gives them. The ring count has the width of the frame
+count, so it is 3 bits at this size.
+
+==============  ==========  =====
+Constant        Full size   Proof
+==============  ==========  =====
+``NumPart``     16          2
+``PartW``       4           1
+``NumRegion``   16          2
+``RegionW``     4           1
+``PageIdxW``    25          2
+``FrameCntW``   25          3
+==============  ==========  =====
+
+The harness parameters below set the ring contents at reset and the longest
+wait of each handshake of the environment. The symbols are those of the
+bound in section 5.3.
+
+==============  ======  =====  =====================================================
+Parameter       Symbol  Value  Meaning
+==============  ======  =====  =====================================================
+``RingMax``     R       2      entries of each ring at reset, at most
+``LookWait``    A       3      cycles from the offer of a look-up to its answer
+``DemWait``     \-      2      cycles from the offer of a demotion until the engine
+                               takes it
+``MoveWait``    \-      3      cycles from the take of a demotion to its report
+``AppendWait``  \-      2      cycles from the offer of an append until the ring
+                               takes it
+==============  ======  =====  =====================================================
+
+5.2 Environment
+---------------
+
+Reset is asserted in the first cycle only. The harness follows every
+look-up, demotion and append from its offer, and keeps its own count of each
+ring from the pops and appends of the sweep. The inputs are restricted as
+follows.
+
+===================  ==================================================================
+Assumption           Rule
+===================  ==================================================================
+``u_ring_start``     Each ring holds at most ``RingMax`` entries during reset.
+``u_quiet``          No wake pulse (``rearm_i``), no forced lap, no held region, every
+                     background bucket ready, and no engine report of a short bucket,
+                     an early free or a cancelled demotion.
+``u_config``         Frames in use, held frames and both watermarks keep their values
+                     of reset, held frames equal frames in use, and ``frame_low`` is at
+                     most ``frame_high``.
+``u_ring``           The ring count follows the sweep, pop ready is set exactly while
+                     the ring is not empty, the entry arrives in the cycle after its
+                     pop, and an append is taken within ``AppendWait`` cycles.
+``u_look``           A look-up is taken and answered within ``LookWait`` cycles of its
+                     offer. An answer comes only while a look-up is open, and its
+                     status is EngFetchErr, EngStale or EngDemote.
+``u_move``           A demotion is taken within ``DemWait`` cycles and reported within
+                     ``MoveWait`` cycles after that. A report comes only while a
+                     demotion is open, and it is never MvCommitted.
+===================  ==================================================================
+
+The region table, the allocator's free and frame-valid pulses, the parking
+pulses, the ring entry contents and the descriptor carried by each answer
+are free.
+Under these assumptions no lap frees a frame, keeps a page or sees a change,
+so every partition above its high watermark starts one unforced lap after
+reset and must rest at its end.
+
+5.3 Properties
+--------------
+
+A partition is at rest when its rest flag (``rest_q``) is set and its
+``sweep_idle_o`` bit reads idle. The following table lists the properties,
+which are checked for every partition.
+
+====================  ==================================================================
+Property              Rule
+====================  ==================================================================
+``a_rest_stay``       The rest flag of a partition, once set, stays set.
+``a_rest_idle``       A partition whose rest flag is set reads idle.
+``a_rest_no_look``    A partition whose rest flag is set is neither popped nor offered
+                      as a look-up.
+``a_rest_bound``      A partition is at rest at most N cycles after the first cycle of
+                      its first unforced lap.
+``a_err_append``      The entry of a look-up answered EngFetchErr is appended again,
+                      unchanged, at most 2 · ``AppendWait`` (4) cycles after the cycle
+                      that follows the answer.
+====================  ==================================================================
+
+A look-up takes A + 4 cycles from its pop until its answer is applied. A
+demotion takes L = ``DemWait`` + ``MoveWait`` + ``AppendWait`` + 1 = 8
+cycles from that answer until its entry is back in the ring. One look-up and
+one demotion are in flight at a time, so each further entry of the lap waits
+for the longer of the two. With W partitions and rings of R entries, the
+bound is N = (A + 4) + (L + 1) + (W · R − 1) · max(A + 4, L), which is 40
+cycles at the proof size and 264 at full size. The further entries include
+those of the other partitions, because the partitions share the look-up and
+the demotion.
+
+The ``a_err_append`` check matches the appended entry by its value. The
+cover task reaches an entry of a failed look-up appended again
+(``c_err_append``), each partition at rest after a lap with a failed
+look-up and a demotion given back (``c_rest_err_back``), and both
+partitions in that state at once (``c_rest_all``).
+
+5.4 Results
+-----------
+
+``make formal-tier`` runs the tasks below and the simulation form at the
+proof size, and fails unless every result matches. The planted fault
+(``fault_keep``) is applied by ``sed`` to a copy of the sweep in the build
+folder and counts a look-up answered EngFetchErr as a kept page again. A
+task that is expected to fail passes only when it fails on its own property.
+The following table gives the results of one run of ``make formal-tier``
+with ``FORMAL_JOBS=1``, which took 34 seconds of wall-clock time on the
+shared machine.
+
+==============  ============  =====  ========  =======  ======================================
+Task            Engine        Depth  Expected  Seconds  Content
+==============  ============  =====  ========  =======  ======================================
+``bmc``         abc bmc3      48     PASS      6        ``a_rest_bound`` with every other
+                                                        property
+``prove``       abc pdr       none   PASS      1        ``a_rest_stay``, ``a_rest_idle``,
+                                                        ``a_rest_no_look``, ``a_err_append``
+``tight_rest``  abc bmc3      48     FAIL      6        rest bound 39, fails at step 44
+``tight_err``   abc bmc3      48     FAIL      1        append bound 3, fails at step 20
+``fault_keep``  abc bmc3      48     FAIL      3        planted fault, ``a_rest_bound`` fails
+                                                        at step 45
+``cover``       smtbmc yices  40     PASS      6        ``c_err_append`` at step 11,
+                                                        ``c_rest_err_back`` at step 19,
+                                                        ``c_rest_all`` at step 31
+==============  ============  =====  ========  =======  ======================================
+
+``a_rest_bound`` is proved to depth 48 only. The bounded result covers
+every run for the following reason. The frames and watermarks keep their
+values of reset and no wake pulse comes, so the only unforced lap of a
+partition starts in step 4, and a missed bound shows by step 45. After the
+rest, ``a_rest_stay`` holds without a bound and no lap can start again. An
+``abc pdr`` run of ``a_rest_bound`` had not finished after 5 minutes of
+wall-clock time on the loaded machine and was stopped, so there is no
+unbounded result for it.
+
+The simulation form runs random episodes that keep the assumptions. Each
+episode resets the sweep with random watermarks (``frame_low`` at most
+``frame_high``), frames in use and ring counts, answers every handshake at
+a random cycle within its wait, and after N + 40 cycles checks that every
+partition above its high watermark is at rest. The following table gives
+the runs with seed 1.
+
+==============================  ==========  ========  =================  ================
+Run                             Partitions  Episodes  Longest lap to     Longest failed
+                                                      rest (bound)       entry wait
+                                                                         (bound)
+==============================  ==========  ========  =================  ================
+``make formal-tier``            2           1,000     35 (40)            2 (4)
+``make test-sweep_rest_sva``    16          1,000     147 (264)          3 (4)
+==============================  ==========  ========  =================  ================
+
+``sweep_rest_sva`` is in the regular test list. At full size the bound is
+checked in simulation only and not proved.
+
+5.5 Limits
+----------
+
+The following are not proved.
+
+- The wake logic (``svr_tier_rearm``). Wake pulses are assumed low, so the
+  proof does not show that a change of the partition ends a rest.
+- Forced laps, held regions, empty background buckets, committed demotions,
+  EngKeep and EngFreed answers, gaps in pop ready, a ring entry later than
+  the cycle after its pop, and reset during traffic.
+- Sizes above two partitions and rings of two entries. At full size the
+  bound holds only in the runs of ``sweep_rest_sva``.
+- An entry appended twice. The append check matches the entry by value, so
+  a duplicate entry in the ring could hide a lost one.
+- A low watermark above the high one. With that assumption dropped, the
+  bounded task fails at step 45 with ``frame_high`` 1, ``frame_low`` 7 and
+  7 frames in use. The partition is then above its high watermark with no
+  room, so it is never popped, its lap never ends and it never reads idle.
+  The known issues of the README give the case.
+
+6 Runs and Tools
 ================
 
-``make formal`` runs the four proofs one after another (hazard ordering,
-allocator, regulator, descriptor cache issue) and is a stage of ``make ci``,
-where it runs beside the coverage stage. The regulator and descriptor cache
-scripts take their task launch, result table, rule checks and simulation
-form from ``formal/formal_lib.sh``, and run at most ``FORMAL_JOBS`` tasks at
-once (3 unless set). Each run script checks its tools before it starts and fails
-when one is missing, and a task that ends in ``UNKNOWN``, ``TIMEOUT`` or
-``ERROR`` fails the run. The following table lists the tools.
+``make formal`` runs the five proofs one after another (hazard ordering,
+allocator, regulator, descriptor cache issue, resting sweep) and is a stage
+of ``make ci``, where it runs beside the coverage stage. The regulator,
+descriptor cache and resting sweep scripts take their task launch, result
+table, rule checks and simulation form from ``formal/formal_lib.sh``, and run
+at most ``FORMAL_JOBS`` tasks at once (3 unless set). Each run script checks
+its tools before it starts and fails when one is missing, and a task that
+ends in ``UNKNOWN``, ``TIMEOUT`` or ``ERROR`` fails the run. The following
+table lists the tools.
 
 ================  ==========================================  ===================
 Tool              Used by                                     Source
@@ -337,4 +534,6 @@ has SymbiYosys, so the other tools are not installed by the script.
 In the ``make ci`` run of the verification plan, ``prove`` took 552 seconds
 of processor time and 39 minutes of wall-clock time on the loaded machine.
 It is the longest task of the stage, which is not on the critical path of
-``make ci`` because the coverage stage runs beside it.
+``make ci`` because the coverage stage runs beside it. That run came before
+the resting sweep proof, which took 34 seconds in ``make formal-tier`` with
+one task at a time (section 5.4).
