@@ -32,7 +32,7 @@ following table lists what it does.
 | Tiered regions: uncompressed and compressed tiers, inflation slots, first-write frame allocation, hotness, page clear | built and tested; the completion bound holds with little margin where many first writes wait for frames (known issues) |
 | Allocator: frame and chunk pools with 17 free lists each, DRAM stacks with on-chip tops, quotas, reservations, move headroom, chunk halves, free-range push, sync, freed frames handed to the oldest waiter | built and tested, stack proof unbounded, pool proof bounded |
 | Page moves: lock, copy, posted destination writes, dirty recopy, commit and abort in the descriptor cache, repack requests in one store of 64 pages shared by the partitions (request order per partition, round robin across them, a wake when a request leaves), one copy engine in `svr_tier` (promotion, demotion) and two in `svr_rpk` (repack, one page of a partition at a time), each with 32 read entries and 32 copy slots | built and tested |
-| Tiering: per-partition sweep rings in DRAM, clock sweep with watermarks and forced laps, lap-marked frame waits, promotion queue | built and tested |
+| Tiering: per-partition sweep rings in DRAM, clock sweep with watermarks and forced laps, lap-marked frame waits, promotion queue | built and tested, resting-sweep proof at reduced size |
 | Regulator: host and background token buckets per partition, hard and work-conserving modes, background cost metered per line | built and tested, minimum-grant proof; the isolation latency target is missed (known issues) |
 | Registers: staged region commit, partition, pool and tiering configuration, error log, interrupt, flush, page-clear, free-range push and sync commands, per-partition counters, idle status | built and tested |
 
@@ -45,7 +45,7 @@ following table lists what it does.
 | `dv/` | C reference model (`dv/model`), top-level testbench (`dv/tb`, `dv/common`), unit testbenches, mutant table (`dv/mutants`), known failures |
 | `doc/` | `interface.rst` (ports, registers, ordering, formats, errors), `microarchitecture.rst` with the unit documents `alloc.rst`, `move.rst`, `tier.rst`, `qos.rst`, `mdc_tiered.rst`, `design_review.rst`, `protocol_models.rst`, `formal.rst`, `physical.rst`, and `verification.rst` (test plan, coverage stage, cover points) |
 | `model/` | Murphi models of page moves and of the descriptor pipeline |
-| `formal/` | SymbiYosys proofs: host-port hazard ordering, allocator ownership and conservation (pool and stacks), regulator minimum grant with the descriptor cache's issue stage |
+| `formal/` | SymbiYosys proofs: host-port hazard ordering, allocator ownership and conservation (pool and stacks), regulator minimum grant with the descriptor cache's issue stage, rest of the undisturbed sweep (`formal/tier`) |
 | `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
 
 ## Use
@@ -128,6 +128,8 @@ that measured it.
 | Hazard ordering of the host port | proved unbounded (abc pdr) at 2 read and 2 write trackers, in 552 s of process time; planted faults fail | \- | `make formal` (in `make ci`) |
 | Allocator ownership and conservation | pool: bounded proof passes at depth 15 (one frame pool, 2 partitions, 2-entry lines); stacks alone: proved unbounded (abc pdr) through fills, spills and stops; covers reach a kept spill and fill; planted faults fail | \- | `make formal` (in `make ci`) |
 | Regulator minimum grant through the descriptor cache's issue stage | proved unbounded (abc pdr): a waiting in-share partition is granted within NumPart dispatch slots and its operation issued within 3·NumPart issue slots other than replays; each bound less one and both planted faults fail | \- | `make formal` (in `make ci`) |
+| Resting sweep of the tiering unit, 2 partitions and rings of up to 2 entries, look-ups answered EngFetchErr, EngStale or EngDemote within 3 cycles, no wake, force or hold | at rest within 40 cycles of the first cycle of its lap (abc bmc3 to depth 48, which reaches every run of this environment by the argument of the formal proofs document, section 5.4); a resting sweep stays at rest, reads idle and looks nothing up, and a failed look-up's entry is appended again within 4 cycles (abc pdr, unbounded); each bound less one and the planted fault fail; 34 s with one task at a time | \- | `make formal-tier` (also in `make formal`) |
+| The same rest bound at 16 partitions, 1,000 random episodes within those assumptions | longest lap to rest 147 cycles against a bound of 264, not proved at this size | \- | `make test-sweep_rest_sva` |
 | Mutants | 56 rows: 52 killed, 2 proved equivalent by eqy (M41, M61), 2 waived as equivalent by reasoning (M17, M66), none survived; 5 rows left the table when their lines were rewritten (M42, M46, M49, M50, M51) | survivors tested or proved, at most 2 waived | `make mutants` |
 | Coverage of every test, procedural code | 99.5% of lines, 98.9% of branches, every unit above 90%; 147 of 147 cover points hit (146 in the `make ci` run, `c_rest_forced` in the coverage run of `tier_sweep_rest` after its last change) | 90% of lines and branches in every unit, every cover point | `make coverage` (in `make ci`) |
 
@@ -342,7 +344,11 @@ reason where it is known.
   allocator pool proof is bounded at depth 15, too shallow for a stack fill
   or spill, which are proved unbounded on the stacks alone with one stack
   carrying entries. The regulator's combined proof joins the dispatcher
-  directly to the issue stage, without the compressor between them.
+  directly to the issue stage, without the compressor between them. The
+  resting-sweep proof covers `svr_tier_sweep` alone at two partitions, with
+  wake pulses, forced laps, held regions and committed demotions left out,
+  and its full-size bound of 264 cycles is checked only in simulation
+  (formal proofs document, section 5.5).
 - The background debt bound holds per engine: both engines may start on
   one partition within the two cycles before the level shows the first
   charge, and the level then falls by one move each. A held engine frame
@@ -369,6 +375,15 @@ reason where it is known.
   registers and the frame count (175 bits per partition) in `svr_tier`,
   where a write pulse from `svr_csr` would be smaller; it has not been
   synthesized.
+- The sweep of a partition whose `PART_FRAME_LOW` is above its
+  `PART_FRAME_HIGH` never rests while its frames in use lie above the high
+  watermark and at or below the low one. It is wanted but has no room, so it
+  never pops, its lap never ends, its `TIER_IDLE` bit reads busy and a wait
+  for quiescence does not end. The resting-sweep proof finds this case when
+  its assumption that the low watermark is at most the high one is dropped
+  (`PART_FRAME_HIGH` 1, `PART_FRAME_LOW` 7 and 7 frames in use, counterexample
+  at step 45). No register rule refuses such a setting, and the RTL is not
+  changed for it.
 - The host write context carries the page index and line for the error
   log, so the scheduler's tag and context RAMs are 81 bits wide (20
   register-file macros at the full sizes instead of 16) and read contexts
