@@ -64,8 +64,12 @@ top-level test named here fails, the README's known issues say so.
        rests after a lap that freed nothing until the partition's frames,
        watermarks, quotas or reservations change.
      - ``move_skip`` (demotion over seven chunks), ``move_repack_promote``,
-       ``tier_age_demote``, ``tier_sweep_rest``; top level
-       ``tb_tier_incompressible``, ``tb_tier_repack_at_quota``
+       ``tier_age_demote``, ``tier_sweep_rest``, ``mdc_tier_age_fetch_err``
+       and ``tier_sweep_rest_fetch_err`` (a failed descriptor fetch lets
+       the sweep rest); top level ``tb_tier_incompressible``,
+       ``tb_tier_repack_at_quota``, ``tb_quiesce_fetch_fail``;
+       ``make formal-tier`` (rest bound at reduced size) and its full-size
+       simulation form ``sweep_rest_sva``
    * - DR-5
      - One partition's repack requests fill a shared queue and starve others.
      - High

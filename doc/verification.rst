@@ -53,7 +53,8 @@ Target             Run
 ``make test``      every unit and top-level test, with assertions on, without
                    coverage
 ``make formal``    SymbiYosys proofs of hazard ordering, allocator ownership and
-                   conservation, and the regulator's minimum grant
+                   conservation, the regulator's minimum grant, the descriptor
+                   cache's host-first issue and the rest of the undisturbed sweep
 ``make model``     Murphi models of page moves and of the descriptor pipeline
 ``make mutants``   the drawn one-line faults of ``dv/mutants/mutants.tsv``
 ``make coverage``  every test with line, branch and cover-point coverage, the
