@@ -4,7 +4,8 @@
 # The tests live in dv/tb/tb_quiesce_tests.svh, which tb_top.sv includes.
 # This file is read before tb.mk, so the binary is named from BUILD here.
 
-TB_QUIESCE_TESTS := quiesce_incompressible quiesce_class2 quiesce_ring_err quiesce_rearm
+TB_QUIESCE_TESTS := quiesce_incompressible quiesce_class2 quiesce_ring_err quiesce_rearm \
+                    quiesce_fetch_fail
 
 TESTS += $(addprefix tb_,$(TB_QUIESCE_TESTS))
 

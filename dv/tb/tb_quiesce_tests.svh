@@ -87,7 +87,6 @@
     int unsigned     frames;
     int unsigned     frames_seen;
     longint unsigned reached;
-    longint unsigned requests;
 
     cnt_frames(QuiescePart, frames_seen);
     forever begin
@@ -111,10 +110,18 @@
     end
     reached = cycle;
     $display("MEASURE %s: rest %0d cycles after its start", what, reached - start);
+    quiesce_hold(what, reached, QuiesceHold);
+  endtask
 
-    // hold at rest
+  // Rest must hold from `reached` for `cycles` cycles of polling, with no
+  // memory-port request and none left open
+  task automatic quiesce_hold(string what, longint unsigned reached, int cycles);
+    int unsigned     status;
+    int unsigned     sweeps;
+    longint unsigned requests;
+
     requests = quiesce_mem_requests;
-    while (cycle - reached < longint'(QuiesceHold)) begin
+    while (cycle - reached < longint'(cycles)) begin
       csr_read(SVR_IDLE, status);
       csr_read(SVR_TIER_IDLE, sweeps);
       if (!at_rest(status, sweeps)) begin
@@ -307,9 +314,222 @@
   endtask
 
   // ==========================================================================
+  // Descriptor fetch that always fails
+  // ==========================================================================
+  // Six incompressible pages of region entry 0 rest above the high
+  // watermark. A compress-in-place region pushes their descriptors out of
+  // the cache, and every fetch of the descriptor of page 3 is then answered
+  // SLVERR. Each change of partition 0 must look the page up once more and
+  // let the sweep rest again, because a failed fetch keeps no page.
+  localparam int              FetchTierRgn   = 0;
+  localparam int              FetchCipRgn    = 1;
+  localparam longint unsigned FetchTierPage  = 64'hA0_0000;
+  localparam longint unsigned FetchCipPage   = 64'hB0_0000;
+  localparam int unsigned     FetchTierDesc  = 24'h01_9000;
+  localparam int unsigned     FetchCipDesc   = 24'h01_A000;
+  localparam int unsigned     FetchCipFrame  = 24'h06_0000;
+  localparam int unsigned     FetchFramePool = 24'h04_0000;
+  localparam int unsigned     FetchChunkPool = 27'h20_8000;
+  localparam int              FetchFrames    = 64;
+  localparam int              FetchChunks    = 4096;
+  localparam int              FetchTierPages = 6;
+  localparam int              FetchCipPages  = 4096;
+  localparam longint unsigned FetchFailAddr  = 64'h1900_00C0;
+  localparam int              FetchQuiet     = 8000;
+
+  // Rest bound after a change, from the lap duration of a forced lap with
+  // W = 1 and C = 6. A look-up that fetches its descriptor is answered
+  // within A = 362 cycles: 6 in the cache, the scheduler's AGE_MAX of 256,
+  // and the DRAM model's latency of 80 and bank conflict of 20. The other
+  // five pages have hotness 0 and each costs one move that is given up as
+  // too large, a lock and a release, each issued within 25 engine slots at
+  // ENG_EVERY 8 and answered within A. The background bucket is off, so no
+  // demotion waits for tokens. The change can fall into the first lap, so
+  // rest comes at the end of the second, and 32 cycles cover the polling.
+  localparam int FetchAnswer = 6 + 256 + 80 + 20;
+  localparam int FetchLap    = 6 * (FetchAnswer + 6) + 5 * 2 * (25 + FetchAnswer);
+  localparam int FetchRest   = 2 * FetchLap + 32;
+
+  longint unsigned fetch_desc_reads = 0;
+  longint unsigned fetch_desc_fails = 0;
+  longint unsigned fetch_desc_okays = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (m_arvalid && m_arready && 64'(m_araddr) == FetchFailAddr) fetch_desc_reads++;
+      if (m_rvalid && m_rready && m_rlast && u_ddr.r_addr_q == FetchFailAddr) begin
+        if (m_rresp == RespSlverr) fetch_desc_fails++;
+        else fetch_desc_okays++;
+      end
+    end
+  end
+
+  // Pools and partition 0 of the case, every other register at reset
+  task automatic fetch_fail_setup();
+    tier_frames = FetchFrames;
+    tier_chunks = FetchChunks;
+    tier_on     = 1'b1;
+    csr_write(SVR_FRAME_POOL_BASE, FetchFramePool);
+    csr_write(SVR_FRAME_POOL_LIMIT, FetchFramePool + FetchFrames - 1);
+    csr_write(SVR_CHUNK_POOL_BASE, FetchChunkPool);
+    csr_write(SVR_CHUNK_POOL_LIMIT, FetchChunkPool + FetchChunks - 1);
+    csr_write(SVR_STACK_BASE, StackFrame);
+    csr_write(SVR_STACK_SIZE, StackShift);
+    svr_sb_tier_pool_set(int'(FetchFramePool), int'(FetchFramePool) + FetchFrames - 1,
+                         int'(FetchChunkPool), int'(FetchChunkPool) + FetchChunks - 1,
+                         int'(StackFrame), int'(StackShift), int'(BankLsb));
+    free_push(SharedList, 1'b0, FetchFramePool, FetchFrames);
+    free_push(SharedList, 1'b1, FetchChunkPool, FetchChunks);
+    quiesce_part(32, 2048, QuiesceHigh, QuiesceLow);
+    tier_region(FetchTierRgn, FetchTierPage, FetchTierPages, FetchTierDesc);
+  endtask
+
+  // Code 3 of the sweep's fetch, registers section 11.4
+  task automatic fetch_err_log(string what);
+    int unsigned value;
+    int unsigned addr_lo;
+    int unsigned addr_hi;
+
+    csr_read(SVR_ERR_STATUS, value);
+    if (value != 32'd1 << SVR_ERR_CODE_DESC_FILL)
+      fail($sformatf("%s: ERR_STATUS 0x%08h, expected code 3 alone", what, value));
+    csr_read(SVR_ERR_LOG, value);
+    if ((value & SVR_ERR_LOG_VALID_MASK) == 0
+        || ((value & SVR_ERR_LOG_CODE_MASK) >> SVR_ERR_LOG_CODE_SHIFT) != SVR_ERR_CODE_DESC_FILL
+        || ((value & SVR_ERR_LOG_PART_MASK) >> SVR_ERR_LOG_PART_SHIFT) != QuiescePart
+        || ((value & SVR_ERR_LOG_REGION_MASK) >> SVR_ERR_LOG_REGION_SHIFT) != FetchTierRgn)
+      fail($sformatf("%s: ERR_LOG 0x%08h, expected code 3 of partition %0d, entry %0d", what,
+                     value, QuiescePart, FetchTierRgn));
+    csr_read(SVR_ERR_ADDR_LO, addr_lo);
+    csr_read(SVR_ERR_ADDR_HI, addr_hi);
+    if ({32'(addr_hi), 32'(addr_lo)} != FetchFailAddr)
+      fail($sformatf("%s: fetch error logged at 0x%04h_%08h, expected 0x%09h", what, addr_hi,
+                     addr_lo, FetchFailAddr));
+  endtask
+
+  // One register write that changes partition 0. The rest counts only once
+  // the page has been looked up, by a failed fetch or, with `okay` set, by
+  // an answered one.
+  task automatic fetch_change(string what, int unsigned offset, int unsigned value, bit okay);
+    int unsigned     status;
+    int unsigned     sweeps;
+    int unsigned     errors_before;
+    int unsigned     errors_rest;
+    int unsigned     errors_after;
+    longint unsigned fails_before;
+    longint unsigned okays_before;
+    longint unsigned fails;
+    longint unsigned reads;
+    longint unsigned start;
+    longint unsigned reached;
+    bit              looked;
+
+    csr_write(SVR_ERR_STATUS, SVR_ERR_STATUS_MASK);
+    csr_write(SVR_ERR_LOG, SVR_ERR_LOG_VALID_MASK);
+    csr_read(SVR_ERR_COUNT, errors_before);
+    fails_before = fetch_desc_fails;
+    okays_before = fetch_desc_okays;
+    csr_write(svr_part_addr(QuiescePart, offset), value);
+    start = cycle;
+
+    // look-up, then rest
+    forever begin
+      looked = okay ? fetch_desc_okays > okays_before : fetch_desc_fails > fails_before;
+      if (looked) begin
+        csr_read(SVR_IDLE, status);
+        csr_read(SVR_TIER_IDLE, sweeps);
+        if (at_rest(status, sweeps)) break;
+      end
+      if (cycle - start > longint'(FetchRest)) begin
+        csr_read(SVR_IDLE, status);
+        csr_read(SVR_TIER_IDLE, sweeps);
+        fail($sformatf({"%s: no rest within %0d cycles of the write, IDLE 0x%08h TIER_IDLE ",
+                        "0x%08h, %0d failed and %0d answered fetches of 0x%09h since the write"},
+                       what, FetchRest, status, sweeps, fetch_desc_fails - fails_before,
+                       fetch_desc_okays - okays_before, FetchFailAddr));
+        return;
+      end
+      clocks(16);
+    end
+    reached = cycle;
+    fails   = fetch_desc_fails - fails_before;
+    $display("MEASURE tb_quiesce_fetch_fail %s: rest %0d cycles after the write (bound %0d), %0d failed and %0d answered fetches",
+             what, reached - start, FetchRest, fails, fetch_desc_okays - okays_before);
+
+    // outcome at rest
+    expect_frames(QuiescePart, FetchTierPages, what);
+    expect_chunks(QuiescePart, 0, what);
+    csr_read(SVR_ERR_COUNT, errors_rest);
+    if (okay) begin
+      if (fails != 0) fail($sformatf("%s: %0d failed fetches with no error injected", what, fails));
+      if (errors_rest != errors_before)
+        fail($sformatf("%s: ERR_COUNT went from %0d to %0d with no error", what, errors_before,
+                       errors_rest));
+      csr_read(SVR_ERR_STATUS, status);
+      if (status != 0) fail($sformatf("%s: ERR_STATUS 0x%08h with no error", what, status));
+    end else begin
+      if (64'(errors_rest - errors_before) < fails)
+        fail($sformatf("%s: ERR_COUNT rose by %0d for %0d failed fetches", what,
+                       errors_rest - errors_before, fails));
+      fetch_err_log(what);
+    end
+
+    // quiet window
+    reads = fetch_desc_reads;
+    quiesce_hold(what, reached, FetchQuiet);
+    csr_read(SVR_ERR_COUNT, errors_after);
+    if (fetch_desc_reads != reads)
+      fail($sformatf("%s: %0d reads of 0x%09h at rest", what, fetch_desc_reads - reads,
+                     FetchFailAddr));
+    if (errors_after != errors_rest)
+      fail($sformatf("%s: ERR_COUNT went from %0d to %0d at rest", what, errors_rest,
+                     errors_after));
+  endtask
+
+  task automatic test_quiesce_fetch_fail();
+    int          classes[64];
+    int unsigned value;
+
+    watchdog = 3000000;
+    fetch_fail_setup();
+    foreach (classes[line]) classes[line] = 8;
+    for (int page = 0; page < FetchTierPages; page++)
+      write_page(FetchTierRgn, page, QuiescePart, classes, rng);
+    host_idle();
+    quiesce_rest("incompressible pages", cycle);
+    expect_frames(QuiescePart, FetchTierPages, "incompressible pages at rest");
+
+    // descriptors of entry 0 pushed out of the cache
+    region_setup(FetchCipRgn, SvrModeCip, FetchCipPage, FetchCipPages, FetchCipFrame,
+                 FetchCipDesc);
+    for (int page = 0; page < FetchCipPages; page++)
+      read_line(QuiescePart, host_addr(FetchCipRgn, page, 0));
+    host_idle();
+    quiesce();
+    quiesce_rest("compress-in-place reads", cycle);
+    csr_read(SVR_ERR_STATUS, value);
+    if (value != 0) fail($sformatf("ERR_STATUS 0x%08h before any error was injected", value));
+
+    // every fetch of page 3's descriptor fails
+    u_ddr.inject_error(1'b0, longint'(FetchFailAddr), 32'h7fff_ffff);
+    fetch_change("high watermark 3", SVR_PART_FRAME_HIGH, QuiesceHigh - 1, 1'b0);
+    fetch_change("high watermark 4", SVR_PART_FRAME_HIGH, QuiesceHigh, 1'b0);
+
+    // error lifted
+    u_ddr.inject_error(1'b0, longint'(FetchFailAddr), 0);
+    fetch_change("low watermark 1", SVR_PART_FRAME_LOW, QuiesceLow - 1, 1'b1);
+
+    for (int page = 0; page < FetchTierPages; page++)
+      read_page(FetchTierRgn, page, QuiescePart);
+    quiesce();
+    tier_final_walk();
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   `SVR_TB_TEST("tb_quiesce_incompressible", test_quiesce_incompressible())
   `SVR_TB_TEST("tb_quiesce_class2", test_quiesce_class2())
   `SVR_TB_TEST("tb_quiesce_ring_err", test_quiesce_ring_err())
   `SVR_TB_TEST("tb_quiesce_rearm", test_quiesce_rearm())
+  `SVR_TB_TEST("tb_quiesce_fetch_fail", test_quiesce_fetch_fail())
