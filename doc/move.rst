@@ -316,8 +316,8 @@ Status       Meaning
 MvCommitted  new layout committed, old storage freed
 MvPromoted   a repack committed as a promotion (``done_o.kind`` is
              MovePromote)
-MvBusy       lock refused (other engine, poison), or released for want of
-             tokens (``done_short_o``)
+MvBusy       lock refused (other engine, poison, failed descriptor fill), or
+             released for want of tokens (``done_short_o``)
 MvSkipped    demotion over seven chunks, page in an unexpected form, or
              region not tiered; nothing taken
 MvNoSpace    destination allocation refused; storage returned, lock released
