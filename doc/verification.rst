@@ -351,7 +351,8 @@ Sweep rings and laps           12.6          ``tier_ring_basic``, ``tier_ring_on
 Sweep rest, failed descriptor  12.6, 9       ``tier_sweep_rest``,                        ``tb_quiesce_incompressible``,
 fetch in a look-up                           ``tier_sweep_rest_fetch_err``,              ``tb_quiesce_class2``,
                                              ``mdc_tier_age_fetch_err``                  ``tb_quiesce_ring_err``,
-                                                                                         ``tb_quiesce_rearm``
+                                                                                         ``tb_quiesce_rearm``,
+                                                                                         ``tb_quiesce_fetch_fail``
 Stack and ring errors          12.7          ``alloc_spill_err``, ``alloc_fill_err``,    ``tb_tier_stack_err``,
                                              ``tier_ring_err``                           ``tb_tier_fill_err``
 Descriptor write-back error    9, 12.4       ``mdc_wb_err``                              ``tb_tier_wb_err``
@@ -563,6 +564,10 @@ Test                             Section       Checks
                                                entry names; the block rests and the error is logged
 ``tb_quiesce_rearm``             12.6          a rewrite in place leaves the sweep at rest, and a watermark write
                                                and a first write each wake it for one demotion
+``tb_quiesce_fetch_fail``        9, 11.3,      a page whose descriptor fetch always fails (code 3) lets the block
+                                 12.6          rest within 12,188 cycles of each watermark write, with no memory
+                                               request for 8,000 cycles after; the page is looked up again after
+                                               each change and once the error stops
 ``tb_erraddr_host_write``        9, 11.4       code 2 at the region-relative line address in bypass, compress in
                                                place and tiered regions
 ``tb_erraddr_codes``             9, 11.4,      code, ``ERR_ADDR``, status and interrupt of codes 1, 3, 4, 6, 10
