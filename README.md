@@ -383,7 +383,9 @@ reason where it is known.
   its assumption that the low watermark is at most the high one is dropped
   (`PART_FRAME_HIGH` 1, `PART_FRAME_LOW` 7 and 7 frames in use, counterexample
   at step 45). No register rule refuses such a setting, and the RTL is not
-  changed for it.
+  changed for it. A reading of the RTL (not simulated) finds the same wait
+  when a partition's background bucket has RATE 0 and DEPTH above 0 and has
+  run dry, because the sweep then waits for tokens that never come.
 - The host write context carries the page index and line for the error
   log, so the scheduler's tag and context RAMs are 81 bits wide (20
   register-file macros at the full sizes instead of 16) and read contexts
