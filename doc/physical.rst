@@ -251,7 +251,10 @@ and their figures below come from timing the database of the stage they
 reached again with the constraints of section 3. A unit whose layout would
 take more than an hour was stopped and is reported at the stage it reached,
 and the units past 90,000 cells were taken through synthesis only.
-``svr_hif`` was synthesized alone first and then placed.
+``svr_hif`` was synthesized alone first and then placed. ``svr_qos`` and
+``svr_lcmp`` were laid out again on the RTL of commit 62e563a, the two
+together with two flow threads each (load average 2 to 21), and both ran
+to the final report.
 The following table gives the stage reached, the size, the run time and the
 RTL commit of each unit. Cells and area leave out tap cells and fillers, the
 area includes the macros, and for a unit that stopped at synthesis it is the
@@ -261,9 +264,9 @@ cell area that Yosys reports.
 Unit           Stage reached         Cells,     Cells,    Macros  Area      DRC  Hold     Run time  RTL
                                      synthesis  at stage          (um2)          buffers
 =============  ====================  =========  ========  ======  ========  ===  =======  ========  =======
-``svr_qos``    Routed                3,861      4,232     0       486.5     0    66       28 min    2a0ebce
+``svr_qos``    Routed                3,843      4,262     0       487.8     0    88       16 min    62e563a
 ``svr_csr``    Routed                17,454     22,538    0       2,715.0   0    1,652    82 min    2a0ebce
-``svr_lcmp``   Routed                19,457     24,050    0       3,316.5   0    3,579    68 min    2a0ebce
+``svr_lcmp``   Routed                26,160     31,292    0       4,315.7   0    4,465    81 min    62e563a
 ``svr_alloc``  Clock tree synthesis  51,889     66,662    32      11,265.5  \-   8,442    74 min    2a0ebce
 ``svr_ldec``   Placement             71,963     75,740    54      20,711.6  \-   14,527   54 min    2a0ebce
 ``svr_hif``    Placement             55,757     60,753    39      11,869.1  \-   \-       27 min    2a0ebce
@@ -283,9 +286,9 @@ placement the clocks are ideal.
 Unit           Stage                 Setup,  Hold,  Setup,  Hold,  Recovery,  Removal,  Recovery,  Removal,
                                      WC      WC     BC      BC     WC         WC        BC         BC
 =============  ====================  ======  =====  ======  =====  =========  ========  =========  ========
-``svr_qos``    Routed                56.2    33.0   182.1   5.4    818.7      50.6      962.0      14.0
+``svr_qos``    Routed                32.4    23.3   603.8   5.6    751.9      23.3      932.4      7.1
 ``svr_csr``    Routed                41.6    49.8   620.1   3.3    565.5      55.5      801.0      21.4
-``svr_lcmp``   Routed                -160.8  36.7   -72.1   5.3    949.9      71.9      1,019.9    21.4
+``svr_lcmp``   Routed                123.0   31.2   561.7   3.7    950.9      46.8      1,021.1    9.5
 ``svr_alloc``  Clock tree synthesis  -399.6  26.2   -202.3  5.2    501.4      48.2      756.7      13.4
 ``svr_ldec``   Placement             113.8   1.7    576.5   -49.5  650.8      123.9     847.8      76.4
 ``svr_hif``    Placement             -14.5   -29.0  521.9   -49.1  560.7      1.0       841.1      -10.0
@@ -294,8 +297,8 @@ Unit           Stage                 Setup,  Hold,  Setup,  Hold,  Recovery,  Re
 ``svr_qos`` and ``svr_csr`` pass every check of section 4. Both ends of the
 splits between them were run, and each keeps positive slack on its side of
 every split link. On the driving side ``csr_part_o`` has 681.8 ps and
-``qos_csr_bg_sum_o`` 544.5 ps at the WC corner, and on the receiving side
-``csr_qos_part_i`` has 145.1 ps, ``bg_charge_i`` 58.4 ps,
+``qos_csr_bg_sum_o`` 588.4 ps at the WC corner, and on the receiving side
+``csr_qos_part_i`` has 1,144.8 ps, ``bg_charge_i`` 50.4 ps,
 ``qos_csr_bg_sum_i`` 104.6 ps and ``alloc_csr_chunk_avail_i`` 41.6 ps. The
 allocator's own outputs of the split links keep 502.7 ps to 744.8 ps after
 clock tree synthesis. The copy engines of ``svr_tier`` and ``svr_rpk`` send
@@ -310,20 +313,20 @@ own logic twice.
 =============  ========================  ===========================================  =========  =========  =============
 Unit           Start                     End                                          Setup, WC  Setup, BC  Kind
 =============  ========================  ===========================================  =========  =========  =============
-``svr_lcmp``   ``lcmp_mdc_ready_i``      ``hif_lcmp_ready_o``                         -160.8     -72.1      Feedthrough
-``svr_lcmp``   ``lcmp_mdc_ready_i``      ``lcmp_ldec_store_valid_o``                  -122.6     -61.4      Feedthrough
 ``svr_alloc``  ``csr_alloc_sel_i``       ``alloc_csr_lost_o``, ``alloc_csr_count_o``  -399.6     -202.3     Feedthrough
 ``svr_alloc``  ``hif_alloc_eng_hold_i``  Frame stack RAM write data                   -173.6     0 or more  Input to RAM
 ``svr_alloc``  ``free_i``                ``freeing_q``                                -63.2      0 or more  Input to flop
 =============  ========================  ===========================================  =========  =========  =============
 
-The two feedthroughs of ``svr_lcmp`` both pass the ready of the descriptor
-cache's issue stage into the compressor's outputs without a register in
-the RTL of commit 2a0ebce. The RTL of this release registers the
-compressor's ready behind a skid register, registers the regulator's mode
-bit and makes every lane ready of ``svr_msch`` a flop, and a synthesis of
-each of these units at the layout sizes finds no path from an input to an
-output. These units were not laid out again with that RTL. In
+The routed ``svr_lcmp`` and ``svr_qos`` have no path from an input to an
+output. The compressor's ready (``hif_lcmp_ready_o``) is a flop and its
+line leaves through a skid register, so the ready of the descriptor
+cache's issue stage (``lcmp_mdc_ready_i``) ends at the stage 3 line
+register, and the regulator registers the mode bit before
+``qos_hif_allow_o``. At the WC corner ``hif_lcmp_ready_o`` keeps 871.3 ps
+and ``lcmp_ldec_store_valid_o`` 404.9 ps. Every lane ready of ``svr_msch``
+is a flop as well, and a synthesis of that unit at the layout sizes finds
+no path from an input to an output, but it has not been laid out. In
 ``svr_alloc`` the register interface's stack select chooses the count and
 lost count through a multiplexer that reaches the outputs directly. On the
 ``svr_csr`` side that path has 891.9 ps of slack on ``csr_alloc_sel_o`` and
@@ -331,9 +334,14 @@ lost count through a multiplexer that reaches the outputs directly. On the
 two ``svr_hif`` registers, so a split toward ``svr_alloc`` would cover that
 path, but it is not set because neither end has a run that passes.
 
-``svr_lcmp`` is routed with no DRC violation and meets hold, recovery and
-removal at both corners, and it fails setup only on its two feedthroughs.
-Its reset reaches only 8 asynchronous reset pins, because the compressor's
+``svr_lcmp`` passes every check of section 4. Its worst setup path at the
+WC corner (123.0 ps) runs from ``lcmp_mdc_ready_i`` through an OR gate and
+a chain of five buffers into the load enables of the stage 3 line
+register. About 980 of its 4,465 hold buffers delay the write data and
+operation inputs, and most of the rest sit between registers that pass a
+line on with little logic (the skid register and the stage 2 write data
+among them), which are short against the hold uncertainty of 50 ps. Its
+reset reaches only 12 asynchronous reset pins, because the compressor's
 datapath has no reset.
 
 ``svr_alloc`` was stopped during the repair after global routing, which had

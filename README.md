@@ -217,16 +217,16 @@ the SDC gives it for links driven from registers), so unit runs that pass
 close the paths between units. The block's own ports keep 25% of the period
 outside, each unit's `rst_ni` is timed as a synchronous input from the reset
 synchronizer, and `make pnr` checks recovery and removal at every
-asynchronous reset pin at both corners. The following table gives the runs,
-all made on the RTL of commit 2a0ebce, before the registered readies of
-`svr_lcmp` and `svr_msch`, the registered mode bit of `svr_qos`, the wider
-write context and the resting sweep.
+asynchronous reset pin at both corners. The following table gives the runs.
+`svr_qos` and `svr_lcmp` were run on the RTL of commit 62e563a, and the
+other units on that of commit 2a0ebce, before the registered ready of
+`svr_msch`, the wider write context and the resting sweep.
 
 | Unit | Cells after synthesis | Reached | Setup WC / BC (ps) | Hold WC / BC (ps) | Recovery, removal | Measured by |
 |---|---|---|---|---|---|---|
-| svr_qos | 3,861 | routed, every check passes (0 DRC, 66 hold buffers, 28 minutes) | +56.2 / +182.1 | +33.0 / +5.4 | pass at both corners | `make pnr` |
+| svr_qos | 3,843 | routed, every check passes (0 DRC, 88 hold buffers, 16 minutes) | +32.4 / +603.8 | +23.3 / +5.6 | pass at both corners | `make pnr` |
 | svr_csr | 17,454 | routed, every check passes (0 DRC, 1,652 hold buffers, 82 minutes) | +41.6 / +620.1 | +49.8 / +3.3 | pass at both corners | `make pnr` |
-| svr_lcmp | 19,457 | routed, 0 DRC, setup fails on the two feedthroughs of its ready chain (since removed in the RTL) | -160.8 / -72.1 | +36.7 / +5.3 | pass at both corners | `make pnr` |
+| svr_lcmp | 26,160 | routed, every check passes (0 DRC, 4,465 hold buffers, 81 minutes) | +123.0 / +561.7 | +31.2 / +3.7 | pass at both corners | `make pnr` |
 | svr_alloc | 51,889 | clock tree synthesis; stopped in the repair after global routing | -399.6 / -202.3 | +26.2 / +5.2 | pass at both corners | `make pnr` |
 | svr_ldec | 71,963 | placement; clock tree synthesis failed (hold buffers on the RAM write data could not be placed) | +113.8 / +576.5 | +1.7 / -49.5 | pass at both corners | `make pnr` |
 | svr_hif | 55,757 | placement | -14.5 / +521.9 | -29.0 / -49.1 | removal fails at BC (-10.0 ps, ideal clocks) | `make pnr` |
@@ -294,20 +294,19 @@ reason where it is known.
   stages from AR to R; they add to 113 cycles, and one cycle is not placed.
   The throughput target is met.
 - Timing at 2,222 ps is not closed across units. `make pnr` passes every
-  check for `svr_qos` and `svr_csr` only. `svr_lcmp` is routed with 0 DRC
-  and fails setup by 160.8 ps on its ready chain, which the RTL has since
-  replaced by a registered ready and was not laid out again. `svr_alloc`
+  check for `svr_qos`, `svr_csr` and `svr_lcmp` only. `svr_alloc`
   stopped after clock tree synthesis (-399.6 ps through the unregistered
   pool select, see the feedthrough item), `svr_ldec` failed clock tree
   synthesis because its RAM macro clocks arrive later than its flops' and
   the hold buffers on the write data could not be placed, `svr_hif` was
   placed only, and `svr_msch`, `svr_mdc`, `svr_tier` and `svr_rpk` (92,000
   to 183,000 cells at the layout sizes) were synthesized only, because a
-  flow run of that size takes more than an hour on these machines. Every
-  run used the RTL of commit 2a0ebce. The link splits toward `svr_qos` and
+  flow run of that size takes more than an hour on these machines. The
+  runs of `svr_qos` and `svr_lcmp` used the RTL of commit 62e563a and the
+  others that of commit 2a0ebce. The link splits toward `svr_qos` and
   `svr_csr` are checked at both ends only for the links between those two
   units. The flow repairs setup only to zero, and `svr_qos` and `svr_csr`
-  were at +7.8 and +2.4 ps after global routing. The whole-design `make
+  were at +0.4 and +2.4 ps after global routing. The whole-design `make
   synth` of the tree before the shared repack store finished in 2 hours 11
   minutes, and its timing, taken before any buffering, gives per-unit
   figures from -1,460.0 ps (`svr_msch`, through one buffer that alone adds
