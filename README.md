@@ -136,8 +136,8 @@ that measured it.
 `make synth` synthesizes the whole design with the flow's Yosys and times
 the netlist at the slow corner before placement, with ideal clocks and
 unbuffered nets, so high-fanout nets make its path delays pessimistic (the
-compressor's worst path there is -1,045 ps, where `make pnr` routed it with
-+617 ps). It lists the worst setup slack per unit by endpoint, with the
+compressor's worst path there is -1,045 ps, where its worst path between
+flops has +750.3 ps after routing by `make pnr`). It lists the worst setup slack per unit by endpoint, with the
 reset synchronizer's paths left out, because the unbuffered reset net
 reaches every flop and shows several hundred thousand ps of delay until
 clock tree synthesis builds its tree. The following table gives its runs.
