@@ -9,6 +9,21 @@ package svr_mdc_pkg;
   // ==========================================================================
   // Sizes
   // ==========================================================================
+  // The layout set shrinks the flop arrays of whole descriptors and the
+  // poison queue. The poison queue stays 16 entries above the host write
+  // credits, as at full size.
+`ifdef SVR_LAYOUT
+  localparam int unsigned MdcUpdNum = 4;  // update buffer entries
+  localparam int unsigned MdcOutDepth = 4;
+  localparam int unsigned MdcPoisonNum = 32;
+`else
+  localparam int unsigned MdcUpdNum = 16;  // update buffer entries
+  localparam int unsigned MdcOutDepth = 8;
+  localparam int unsigned MdcPoisonNum = 64;
+`endif
+  localparam int unsigned MdcUpdW = $clog2(MdcUpdNum);
+  localparam int unsigned MdcOutCntW = $clog2(MdcOutDepth + 1);
+
   localparam int unsigned MdcIdxW = MdcSetW + MdcWayW;  // set and way
   localparam int unsigned MdcBanks = 4;
   localparam int unsigned MdcBankW = 2;
@@ -16,17 +31,12 @@ package svr_mdc_pkg;
   localparam int unsigned MdcBankAddrW = 8;
   localparam int unsigned MdcPlruW = MdcWays - 1;
   localparam int unsigned MdcTagRowW = MdcWays * MdcTagW;
-  localparam int unsigned MdcUpdNum = 16;  // update buffer entries
-  localparam int unsigned MdcUpdW = 4;
   localparam int unsigned MdcWbNum = 8;
   localparam int unsigned MdcWbW = 3;
   localparam int unsigned MdcWbUseW = 2;  // installs still to read an entry
   localparam int unsigned MdcQueueNum = 4;  // waiting ops per MSHR
   localparam int unsigned MdcQueueIdxW = 2;
   localparam int unsigned MdcQueuePtrW = 3;
-  localparam int unsigned MdcOutDepth = 8;
-  localparam int unsigned MdcOutCntW = 4;
-  localparam int unsigned MdcPoisonNum = 64;
   // host trackers that may wait for an MSHR, reads first
   localparam int unsigned MdcWaitNum = NumRdTrk + NumWrTrk;
   localparam int unsigned MdcWaitW = $clog2(MdcWaitNum);
