@@ -9,16 +9,18 @@ package svr_mdc_pkg;
   // ==========================================================================
   // Sizes
   // ==========================================================================
-  // The layout set shrinks the flop arrays of whole descriptors and the
-  // poison queue. The poison queue stays 16 entries above the host write
-  // credits, as at full size.
+  // The layout set shrinks the flop arrays of whole descriptors, the
+  // write-back entries and the poison queue. The poison queue stays 16
+  // entries above the host write credits, as at full size.
 `ifdef SVR_LAYOUT
   localparam int unsigned MdcUpdNum = 4;  // update buffer entries
   localparam int unsigned MdcOutDepth = 4;
+  localparam int unsigned MdcWbNum = 4;
   localparam int unsigned MdcPoisonNum = 32;
 `else
   localparam int unsigned MdcUpdNum = 16;  // update buffer entries
   localparam int unsigned MdcOutDepth = 8;
+  localparam int unsigned MdcWbNum = 8;
   localparam int unsigned MdcPoisonNum = 64;
 `endif
   localparam int unsigned MdcUpdW = $clog2(MdcUpdNum);
@@ -31,8 +33,7 @@ package svr_mdc_pkg;
   localparam int unsigned MdcBankAddrW = 8;
   localparam int unsigned MdcPlruW = MdcWays - 1;
   localparam int unsigned MdcTagRowW = MdcWays * MdcTagW;
-  localparam int unsigned MdcWbNum = 8;
-  localparam int unsigned MdcWbW = 3;
+  localparam int unsigned MdcWbW = $clog2(MdcWbNum);
   localparam int unsigned MdcWbUseW = 2;  // installs still to read an entry
   localparam int unsigned MdcQueueNum = 4;  // waiting ops per MSHR
   localparam int unsigned MdcQueueIdxW = 2;
