@@ -51,12 +51,13 @@ the routed extraction comes out a few picoseconds worse.
 2 Layout Sizes
 ==============
 
-The layout set is a section of the shared package (``svr_pkg``), selected by
-the ``SVR_LAYOUT`` define. It shrinks the structures whose cell count grows
-with a size, and it keeps every field width of the ports, the descriptor and
-the line formats. A partition or region number therefore stays 4 bits wide
-while only the first two partitions and four regions exist. The following
-table gives the sizes that differ.
+The layout set is a section of the shared package (``svr_pkg``) and of the
+descriptor cache package (``svr_mdc_pkg``), selected by the ``SVR_LAYOUT``
+define. It shrinks the structures whose cell count grows with a size, and
+it keeps every field width of the ports, the descriptor and the line
+formats. A partition or region number therefore stays 4 bits wide while
+only the first two partitions and four regions exist. The following table
+gives the sizes that differ.
 
 ===================================  ==========  ==========  ====================================
 Parameter                            Full        Layout      Reason
@@ -76,17 +77,37 @@ Host write credits (``WrqHostMax``)  48          16          Share of the smalle
 Descriptor cache write entries       8           4           As above
 Memory read ID (``MemRidW``)         8 bits      5 bits      Names a read queue entry
 Memory write ID (``MemWidW``)        7 bits      6 bits      Names a write queue entry or engine
+Update buffer (``MdcUpdNum``)        16          4           Whole descriptors in flops, with
+                                                             their read and drain multiplexers
+Output FIFO (``MdcOutDepth``)        8           4           Memory operations of 642 bits in
+                                                             flops
+Write-back entries (``MdcWbNum``)    8           4           Entry state, line compares and the
+                                                             older-copy matrix
+Poison queue (``MdcPoisonNum``)      64          32          Flop FIFO of 70-bit entries
 ===================================  ==========  ==========  ====================================
 
 The read queue of the layout set holds its read shares (14 host, 4
 descriptor cache, 4 allocator, 4 sweep ring and 2 for each of the three
 copy engines), which come to 32 entries, and the write shares come to 28 of
-its 32 entries. The
-descriptor cache geometry, the MSHRs, the copy slots and the update buffer
-keep their full sizes, because the cache arrays are macros and the rest is
-not among the largest structures. The tracker RAMs of 16 words sit in the
-low half of the 32-word fakeregfile macro, so the macro count of the host
-port and the decompressor does not fall with the tracker count.
+its 32 entries. The tracker RAMs of 16 words sit in the low half of the
+32-word fakeregfile macro, so the macro count of the host port and the
+decompressor does not fall with the tracker count.
+
+The last four rows are sizes of the descriptor cache package. The
+update buffer and output FIFO only limit how many operations the issue
+stage lets into the pipeline, so fewer entries lower its throughput and
+change nothing else. The poison queue is never checked for room, and it
+keeps the margin of the full size, 16 entries more than the host write
+credits.
+
+The descriptor cache geometry (128 sets of 8 ways), its 16 MSHRs and the
+copy slots keep their full sizes. The tags and descriptors are macros, but
+the valid, pending, dirty and pin bits and the replacement bits of every
+set are 4,992 flops. Fewer sets would retile each of the four descriptor
+banks from two 256 by 256 macros into eight 128 by 64 macros. The
+per-partition MSHR limit of the register interface is a port field of
+``MshrW`` + 1 bits, so ``MshrW`` stays 4, and fewer MSHRs would leave every
+MSHR index wider than the count it names.
 
 Three edits outside the package make the layout set build. The tracker
 limits that the registers reset to follow the tracker counts, the
