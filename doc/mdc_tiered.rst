@@ -61,7 +61,8 @@ Port                            Dir   Type                            Meaning
                                                                       checker only)
 ``mdc_rpk_req_valid_o``         out   ``logic``                       valid only, repack request
 ``mdc_rpk_req_o``               out   ``svr_rpkreq_t``                page, owner and the write's line
-``rpk_mdc_capfail_i``           in    ``logic [NumPart-1:0]``         last repack of *p* aborted for capacity
+``rpk_mdc_capfail_i``           in    ``logic [NumPart-1:0]``         last repack of *p* aborted for capacity,
+                                                                      registered on entry with its page
 ``rpk_mdc_capfail_pg_i``        in    ``svr_pgref_t [NumPart-1:0]``   page of that repack
 ``csr_mdc_clear_mode_i``        in    ``svr_mode_e``                  mode of the region of a page clear, with
                                                                       ``csr_mdc_clear_valid_i``

@@ -112,67 +112,68 @@ module svr_mdc_hit
 );
 
   /* verilator lint_off UNUSEDSIGNAL */  // address fields belong to svr_ldec
-  svr_lop_t                 lop;
+  svr_lop_t                          lop;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [ MdcWays-1:0] hit_vec;
-  logic                     hit;
-  logic                     hit_pend;
-  logic      [ MdcWayW-1:0] hit_way;
-  logic      [ NumMshr-1:0] msh_match;
-  logic      [   MshrW-1:0] msh_sel;
-  logic                     queue_full;
-  logic                     quota_ok;
-  logic      [MdcWaitW-1:0] wait_idx;
-  logic                     resv_own;
-  logic                     resv_global;
-  logic                     resv_local;
-  logic                     quota_two;
-  logic                     quota_take;
-  logic                     mshr_ok;
-  logic                     mshr_refused;
-  logic                     is_write;
-  logic                     managed_host;
-  logic                     tiered_host;
-  logic      [ MdcWays-1:0] lock_pin;
-  logic      [ MdcWays-1:0] walk_cand;
-  logic                     walk_any;
-  logic      [ MdcWayW-1:0] walk_way;
-  logic      [ SampleW-1:0] sample_cnt_q;
-  logic      [ SampleW-1:0] sample_mask;
-  logic                     sample_hit;
-  mdc_act_t                 act;
-  logic                     nack;
-  logic                     s2_keep;
-  mdc_ires_t                int_res;
-  logic                     eng_res_valid;
-  logic                     eng_res_retry;
-  logic                     pin_set;
-  logic                     t_alloc;
-  logic                     t_touch;
-  logic                     t_upd;
-  logic      [ MdcWayW-1:0] t_way;
-  logic                     t_set_valid;
-  logic                     t_clr_valid;
-  logic                     t_set_pend;
-  logic                     t_clr_pend;
-  logic                     t_set_dirty;
-  logic                     t_clr_dirty;
-  logic                     t_set_pin;
-  logic                     t_clr_pin;
-  logic                     m_alloc;
-  logic                     m_alloc_wb;
-  logic      [  MdcWbW-1:0] m_alloc_wb_idx;
-  logic                     m_append;
-  logic      [   MshrW-1:0] m_append_mshr;
-  logic                     m_deq;
-  logic                     m_rel;
-  logic                     w_alloc;
-  logic      [MemLineW-1:0] w_alloc_line;
-  logic                     w_alloc_walk;
-  logic                     w_take;
-  logic      [  MdcWbW-1:0] w_take_idx;
-  logic                     log_valid;
-  svr_err_t                 log_err;
+  logic      [ MdcWays-1:0]          hit_vec;
+  logic                              hit;
+  logic                              hit_pend;
+  logic      [ MdcWayW-1:0]          hit_way;
+  logic      [ NumMshr-1:0]          msh_match;
+  logic      [   MshrW-1:0]          msh_sel;
+  logic                              queue_full;
+  logic                              quota_ok;
+  logic      [MdcWaitW-1:0]          wait_idx;
+  logic      [ NumPart-1:0][MshrW:0] mshr_max_q;
+  logic                              resv_own;
+  logic                              resv_global;
+  logic                              resv_local;
+  logic                              quota_two;
+  logic                              quota_take;
+  logic                              mshr_ok;
+  logic                              mshr_refused;
+  logic                              is_write;
+  logic                              managed_host;
+  logic                              tiered_host;
+  logic      [ MdcWays-1:0]          lock_pin;
+  logic      [ MdcWays-1:0]          walk_cand;
+  logic                              walk_any;
+  logic      [ MdcWayW-1:0]          walk_way;
+  logic      [ SampleW-1:0]          sample_cnt_q;
+  logic      [ SampleW-1:0]          sample_mask;
+  logic                              sample_hit;
+  mdc_act_t                          act;
+  logic                              nack;
+  logic                              s2_keep;
+  mdc_ires_t                         int_res;
+  logic                              eng_res_valid;
+  logic                              eng_res_retry;
+  logic                              pin_set;
+  logic                              t_alloc;
+  logic                              t_touch;
+  logic                              t_upd;
+  logic      [ MdcWayW-1:0]          t_way;
+  logic                              t_set_valid;
+  logic                              t_clr_valid;
+  logic                              t_set_pend;
+  logic                              t_clr_pend;
+  logic                              t_set_dirty;
+  logic                              t_clr_dirty;
+  logic                              t_set_pin;
+  logic                              t_clr_pin;
+  logic                              m_alloc;
+  logic                              m_alloc_wb;
+  logic      [  MdcWbW-1:0]          m_alloc_wb_idx;
+  logic                              m_append;
+  logic      [   MshrW-1:0]          m_append_mshr;
+  logic                              m_deq;
+  logic                              m_rel;
+  logic                              w_alloc;
+  logic      [MemLineW-1:0]          w_alloc_line;
+  logic                              w_alloc_walk;
+  logic                              w_take;
+  logic      [  MdcWbW-1:0]          w_take_idx;
+  logic                              log_valid;
+  svr_err_t                          log_err;
 
   assign lop = s2_req_i.cop.lop;
 
@@ -212,7 +213,7 @@ module svr_mdc_hit
   end
 
   assign queue_full = mshr_count_i[msh_sel] == MdcQueuePtrW'(MdcQueueNum);
-  assign quota_ok = part_count_i[lop.part] < csr_mdc_part_i[lop.part].mshr_max;
+  assign quota_ok = part_count_i[lop.part] < mshr_max_q[lop.part];
   assign is_write = lop.op == LopWrite;
 
   // MSHR reservation. While a refused tracker holds the reservation, the
@@ -224,9 +225,9 @@ module svr_mdc_hit
   assign resv_own = s2_req_i.kind == KindHost && resv_valid_i && resv_idx_i == wait_idx;
   assign resv_global = resv_valid_i && !resv_own &&
                        (!resv_known_i ||
-                        part_count_i[resv_part_i] < csr_mdc_part_i[resv_part_i].mshr_max);
+                        part_count_i[resv_part_i] < mshr_max_q[resv_part_i]);
   assign resv_local = resv_valid_i && !resv_own && (!resv_known_i || resv_part_i == lop.part);
-  assign quota_two = part_count_i[lop.part] + 1'b1 < csr_mdc_part_i[lop.part].mshr_max;
+  assign quota_two = part_count_i[lop.part] + 1'b1 < mshr_max_q[lop.part];
   assign quota_take = quota_ok && (!resv_local || quota_two);
   assign mshr_ok = mshr_free_any_i && (!resv_global || mshr_free_two_i);
   assign managed_host = (lop.mode == ModeCip || lop.mode == ModeTiered) &&
@@ -586,6 +587,21 @@ module svr_mdc_hit
   assign s2_keep = act.out || act.look || act.need || act.wr || act.wb_push || act.nack;
 
   // ==========================================================================
+  // MSHR limits
+  // ==========================================================================
+  // The limits are taken from svr_csr a cycle late, so that the link from
+  // its register port ends at a flop and not in the tag state update.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mshr_max_q <= '0;
+    end else begin
+      for (int unsigned part = 0; part < NumPart; part++) begin
+        mshr_max_q[part] <= csr_mdc_part_i[part].mshr_max;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Hotness sampling counter
   // ==========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -612,7 +628,7 @@ module svr_mdc_hit
   assign resv_refused_o   = nack && mshr_refused;
   assign resv_quota_ok_o  = quota_ok;
   assign resv_open_o      = resv_known_i && mshr_free_any_i &&
-                            part_count_i[resv_part_i] < csr_mdc_part_i[resv_part_i].mshr_max;
+                            part_count_i[resv_part_i] < mshr_max_q[resv_part_i];
   assign keep_o           = s2_keep;
   assign int_res_o        = int_res;
   assign eng_res_valid_o  = eng_res_valid;

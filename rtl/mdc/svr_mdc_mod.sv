@@ -121,6 +121,8 @@ module svr_mdc_mod
   logic                        rpk_end;
   logic                        rpk_no_frame;
   logic        [  NumPart-1:0] capfail_page;
+  logic        [  NumPart-1:0] capfail_q;
+  svr_pgref_t  [  NumPart-1:0] capfail_pg_q;
   logic                        offer_valid;
   logic                        take_q;
   logic        [    PartW-1:0] take_part_q;
@@ -134,12 +136,27 @@ module svr_mdc_mod
   // ==========================================================================
   // Page of the last capacity abort
   // ==========================================================================
+  // The flags of svr_rpk are taken a cycle late, so that the page compare
+  // and the placement behind it start from a flop and not from the link.
   // Every partition's page is compared with the operation, whose fields are
   // registered, so only the select by owner waits for the descriptor read.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capfail_q <= '0;
+    end else begin
+      capfail_q <= rpk_mdc_capfail_i;
+    end
+  end
+
+  // The page is used only under its flag
+  always_ff @(posedge clk_i) begin
+    capfail_pg_q <= rpk_mdc_capfail_pg_i;
+  end
+
   for (genvar part = 0; part < NumPart; part++) begin : g_capfail
-    assign capfail_page[part] = rpk_mdc_capfail_i[part] &&
-        rpk_mdc_capfail_pg_i[part].region == m_req_i.cop.lop.region &&
-        rpk_mdc_capfail_pg_i[part].page == m_req_i.cop.lop.page;
+    assign capfail_page[part] = capfail_q[part] &&
+        capfail_pg_q[part].region == m_req_i.cop.lop.region &&
+        capfail_pg_q[part].page == m_req_i.cop.lop.page;
   end
 
   // ==========================================================================
