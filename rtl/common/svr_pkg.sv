@@ -25,6 +25,7 @@ package svr_pkg;
   localparam int unsigned SizeRdqEng  = 2;
   localparam int unsigned SizeWrqHost = 16;
   localparam int unsigned SizeWrqMdc  = 4;
+  localparam int unsigned SizeEngSlot = 4;
 `else
   localparam int unsigned SizePart    = 16;
   localparam int unsigned SizeRegion  = 16;
@@ -36,6 +37,7 @@ package svr_pkg;
   localparam int unsigned SizeRdqEng  = 32;
   localparam int unsigned SizeWrqHost = 48;
   localparam int unsigned SizeWrqMdc  = 8;
+  localparam int unsigned SizeEngSlot = 32;
 `endif
 
   // ==========================================================================
@@ -144,7 +146,7 @@ package svr_pkg;
   localparam int unsigned EngRpk        = 1;
   // The copy index of every engine must fit the 128 copy-read entries of
   // the svr_ldec assembly space and the TrkW bits of a tag
-  localparam int unsigned CopySlots     = 32;                   // copy reads in flight per engine
+  localparam int unsigned CopySlots     = SizeEngSlot;          // copy reads in flight per engine
   localparam int unsigned CopySlotW     = 5;
   localparam int unsigned CopyIdxW      = EngW + CopySlotW;
 

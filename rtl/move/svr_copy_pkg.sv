@@ -23,11 +23,22 @@ package svr_copy_pkg;
   // carries only the engine, where svr_msch looks for it.
   localparam int unsigned EpochBit = BeatIdxW;
 
-  // Line-order buffer. It holds more lines than there are copy slots, so
+  // ==========================================================================
+  // Buffer depths, full or reduced for layout
+  // ==========================================================================
+  // The line-order buffer holds more lines than there are copy slots, so
   // that a slot is free again as soon as its data is in, while the line
-  // still waits for the head.
+  // still waits for the head. The beat queue takes two beats a cycle.
+`ifdef SVR_LAYOUT
+  localparam int unsigned LineBufDepth = 16;
+  localparam int unsigned BeatQueueDepth = 2;
+`else
   localparam int unsigned LineBufDepth = 64;
+  localparam int unsigned BeatQueueDepth = 4;
+`endif
   localparam int unsigned LineBufW = $clog2(LineBufDepth);
+  localparam int unsigned BeatQueuePtrW = $clog2(BeatQueueDepth);
+  localparam int unsigned BeatQueueCntW = $clog2(BeatQueueDepth + 1);
 
   typedef enum logic [1:0] {
     EntryFree = 2'd0,

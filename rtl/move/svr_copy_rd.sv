@@ -41,6 +41,7 @@ module svr_copy_rd
 
   localparam logic [LineBufW-1:0] LastEntry = LineBufW'(LineBufDepth - 1);
   localparam int unsigned FlightW = $clog2(RdqEngNum + 1);
+  localparam int unsigned SlotSelW = $clog2(CopySlots);
 
   // ==========================================================================
   // Lines still to read
@@ -64,14 +65,20 @@ module svr_copy_rd
   // ==========================================================================
   // A slot names the svr_ldec copy entry of a read in flight and is free
   // again at its return. It records the buffer entry that takes the data.
+  // The layout sizes keep fewer slots than a slot number can name, so the
+  // slot arrays are indexed by the low bits alone.
   logic [CopySlots-1:0]               slot_busy_q;
   logic [CopySlots-1:0][LineBufW-1:0] slot_entry_q;
   logic [CopySlots-1:0]               slot_two_q;
   logic                               slot_free;
   logic [CopySlotW-1:0]               free_slot;
   logic                               ret;
+  /* verilator lint_off UNUSEDSIGNAL */  // high bits unused at the layout sizes
   logic [CopySlotW-1:0]               ret_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ LineBufW-1:0]               ret_entry;
+  logic [ SlotSelW-1:0]               free_sel;
+  logic [ SlotSelW-1:0]               ret_sel;
 
   always_comb begin
     slot_free = 1'b0;
@@ -86,17 +93,19 @@ module svr_copy_rd
 
   assign ret       = ldec_eng_rd_valid_i && (ldec_eng_rd_i.eng == EngW'(Eng));
   assign ret_slot  = ldec_eng_rd_i.slot;
-  assign ret_entry = slot_entry_q[ret_slot];
+  assign free_sel  = free_slot[SlotSelW-1:0];
+  assign ret_sel   = ret_slot[SlotSelW-1:0];
+  assign ret_entry = slot_entry_q[ret_sel];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_busy_q <= '0;
     end else begin
       if (ret) begin
-        slot_busy_q[ret_slot] <= 1'b0;
+        slot_busy_q[ret_sel] <= 1'b0;
       end
       if (issue) begin
-        slot_busy_q[free_slot] <= 1'b1;
+        slot_busy_q[free_sel] <= 1'b1;
       end
     end
   end
@@ -153,15 +162,15 @@ module svr_copy_rd
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      op_q                    <= base_i;
-      op_q.op                 <= LopCopyRd;
-      op_q.eng                <= EngW'(Eng);
-      op_q.slot               <= free_slot;
-      op_q.line               <= next_line;
-      op_q.hold               <= 1'b0;
-      op_q.force_age          <= 1'b0;
-      slot_entry_q[free_slot] <= tail_q;
-      slot_two_q[free_slot]   <= next_two;
+      op_q                   <= base_i;
+      op_q.op                <= LopCopyRd;
+      op_q.eng               <= EngW'(Eng);
+      op_q.slot              <= free_slot;
+      op_q.line              <= next_line;
+      op_q.hold              <= 1'b0;
+      op_q.force_age         <= 1'b0;
+      slot_entry_q[free_sel] <= tail_q;
+      slot_two_q[free_sel]   <= next_two;
     end
   end
 
@@ -173,7 +182,7 @@ module svr_copy_rd
       flight_q <= '0;
     end else begin
       flight_q <= flight_q + (issue ? FlightW'(next_two) + 1'b1 : '0) -
-          (ret ? FlightW'(slot_two_q[ret_slot]) + 1'b1 : '0);
+          (ret ? FlightW'(slot_two_q[ret_sel]) + 1'b1 : '0);
     end
   end
 

@@ -39,9 +39,9 @@ module svr_copy_wr
 
   localparam svr_src_e Src = (Eng == EngTier) ? SrcTier : SrcRpk;
   localparam int unsigned OutW = $clog2(EngPostMax + 1);
-  localparam int unsigned Depth = 4;
-  localparam int unsigned PtrW = 2;
-  localparam int unsigned CntW = 3;
+  localparam int unsigned Depth = BeatQueueDepth;
+  localparam int unsigned PtrW = BeatQueuePtrW;
+  localparam int unsigned CntW = BeatQueueCntW;
 
   // ==========================================================================
   // Queue, two pushes a cycle
@@ -49,12 +49,14 @@ module svr_copy_wr
   svr_copy_beat_t [Depth-1:0] mem_q;
   logic           [ PtrW-1:0] wr_ptr_q;
   logic           [ PtrW-1:0] rd_ptr_q;
+  logic           [ PtrW-1:0] second_ptr;
   logic           [ CntW-1:0] count_q;
   logic           [ CntW-1:0] pushes;
   logic                       pop;
 
   assign pushes  = CntW'(push_i[0]) + CntW'(push_i[1]);
   assign space_o = count_q <= CntW'(Depth - 2);
+  assign second_ptr = push_i[0] ? wr_ptr_q + 1'b1 : wr_ptr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -75,7 +77,7 @@ module svr_copy_wr
       mem_q[wr_ptr_q] <= beat_i[0];
     end
     if (push_i[1]) begin
-      mem_q[wr_ptr_q+PtrW'(push_i[0])] <= beat_i[1];
+      mem_q[second_ptr] <= beat_i[1];
     end
   end
 

@@ -8,8 +8,8 @@ module svr_copy_wr_chk
   import svr_copy_pkg::*;
 #(
     parameter int unsigned OutW  = $clog2(EngPostMax + 1),
-    parameter int unsigned CntW  = 3,
-    parameter int unsigned Depth = 4
+    parameter int unsigned CntW  = BeatQueueCntW,
+    parameter int unsigned Depth = BeatQueueDepth
 ) (
     input logic            clk_i,
     input logic            rst_ni,
