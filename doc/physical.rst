@@ -51,10 +51,11 @@ the routed extraction comes out a few picoseconds worse.
 2 Layout Sizes
 ==============
 
-The layout set is a section of the shared package (``svr_pkg``), selected by
-the ``SVR_LAYOUT`` define. It shrinks the structures whose cell count grows
-with a size, and it keeps every field width of the ports, the descriptor and
-the line formats. A partition or region number therefore stays 4 bits wide
+The layout set is a section of the shared package (``svr_pkg``) and of the
+copy engine's package (``svr_copy_pkg``), selected by the ``SVR_LAYOUT``
+define. It shrinks the structures whose cell count grows with a size, and
+it keeps every field width of the ports, the descriptor and the line
+formats. A partition or region number therefore stays 4 bits wide
 while only the first two partitions and four regions exist. The following
 table gives the sizes that differ.
 
@@ -76,24 +77,39 @@ Host write credits (``WrqHostMax``)  48          16          Share of the smalle
 Descriptor cache write entries       8           4           As above
 Memory read ID (``MemRidW``)         8 bits      5 bits      Names a read queue entry
 Memory write ID (``MemWidW``)        7 bits      6 bits      Names a write queue entry or engine
+Copy slots (``CopySlots``)           32          4           The two engine read entries bound
+                                                             the copy reads in flight
+Line buffer (``LineBufDepth``)       64          16          Line state in flops, filled by at
+                                                             most two reads in flight
+Beat queue (``BeatQueueDepth``)      4           2           618-bit beats in flops, and two
+                                                             beats still enter an empty queue
 ===================================  ==========  ==========  ====================================
 
 The read queue of the layout set holds its read shares (14 host, 4
 descriptor cache, 4 allocator, 4 sweep ring and 2 for each of the three
 copy engines), which come to 32 entries, and the write shares come to 28 of
-its 32 entries. The
-descriptor cache geometry, the MSHRs, the copy slots and the update buffer
-keep their full sizes, because the cache arrays are macros and the rest is
-not among the largest structures. The tracker RAMs of 16 words sit in the
-low half of the 32-word fakeregfile macro, so the macro count of the host
-port and the decompressor does not fall with the tracker count.
+its 32 entries. The descriptor cache geometry, the MSHRs and the update
+buffer keep their full sizes, because the cache arrays are macros and the
+rest is not among the largest structures. The tracker RAMs of 16 words sit
+in the low half of the 32-word fakeregfile macro, so the macro count of the
+host port and the decompressor does not fall with the tracker count.
 
-Three edits outside the package make the layout set build. The tracker
+The copy engine sizes apply to every copy engine, the one of ``svr_tier``
+and the two of ``svr_rpk``. A copy slot number keeps its 5 bits. The line
+buffer of 16 lines sits in the low half of the 32-word macro, which is 46
+bits wide, so a 512-bit line takes 12 macros where the 64-line buffer took
+8. The beat queue of two entries takes beats only when it is empty, so at
+the layout sizes an engine sends at most two destination beats in three
+cycles.
+
+Four edits outside the packages make the layout set build. The tracker
 limits that the registers reset to follow the tracker counts, the
 one-read one-write RAM wrapper maps an array shallower than 32 words onto
 the low words of the 32-word macro (the tracker RAMs, the free-list stack
-tops and the ring buffers), and the top-level testbench leaves out its copy
-engine phase count in a netlist build, which has no engine state to read.
+tops, the ring buffers and the copy engine's line buffer), the copy engine
+indexes its slot arrays by the low bits of a slot number, and the top-level
+testbench leaves out its copy engine phase count in a netlist build, which
+has no engine state to read.
 
 3 Constraints
 =============
