@@ -433,6 +433,10 @@ and those with source SrcTier to the engine. An engine error report goes to
 (in the one cycle in which a popped entry is read, every region counts as
 busy), while a command of region n waits for the engine, and while the
 engine reports region n. A held region counts less, as section 8 gives.
+The output is registered and follows these conditions one cycle late,
+because the hold and the forces that withdraw a command are inputs of the
+unit. A region commit looks at it from the second cycle of its hold on, when
+it already shows the hold.
 
 8 Region Hold
 =============

@@ -477,12 +477,29 @@ module svr_tier
   assign tier_csr_err_valid_o = eng_err_valid || ring_err_valid;
   assign tier_csr_err_o       = eng_err_valid ? eng_err : ring_err;
 
+  // The busy regions are registered, because the region hold and the forces
+  // that withdraw a command reach them from the inputs. A region commit
+  // looks at them from the second cycle of its hold, which the register
+  // delays them by.
+  logic [NumRegion-1:0] busy;
+  logic [NumRegion-1:0] busy_q;
+
   always_comb begin
-    tier_csr_busy_o = sweep_busy | eng_busy;
+    busy = sweep_busy | eng_busy;
     if (cmd_issue) begin
-      tier_csr_busy_o[cmd_q.pg.region] = 1'b1;
+      busy[cmd_q.pg.region] = 1'b1;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else begin
+      busy_q <= busy;
+    end
+  end
+
+  assign tier_csr_busy_o = busy_q;
 
   // ==========================================================================
   // Idle status
