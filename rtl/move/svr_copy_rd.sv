@@ -61,6 +61,31 @@ module svr_copy_rd
   end
 
   // ==========================================================================
+  // Decoded lines
+  // ==========================================================================
+  // A line is registered before it is taken, because its data is written to
+  // the line buffer RAM, and an input straight into a RAM pin cannot meet
+  // hold against the later clock of the macros.
+  logic     rd_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the engine is matched before the register
+  svr_crd_t rd_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= ldec_eng_rd_valid_i && (ldec_eng_rd_i.eng == EngW'(Eng));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ldec_eng_rd_valid_i && (ldec_eng_rd_i.eng == EngW'(Eng))) begin
+      rd_q <= ldec_eng_rd_i;
+    end
+  end
+
+  // ==========================================================================
   // Copy slots
   // ==========================================================================
   // A slot names the svr_ldec copy entry of a read in flight and is free
@@ -91,8 +116,8 @@ module svr_copy_rd
     end
   end
 
-  assign ret       = ldec_eng_rd_valid_i && (ldec_eng_rd_i.eng == EngW'(Eng));
-  assign ret_slot  = ldec_eng_rd_i.slot;
+  assign ret       = rd_valid_q;
+  assign ret_slot  = rd_q.slot;
   assign free_sel  = free_slot[SlotSelW-1:0];
   assign ret_sel   = ret_slot[SlotSelW-1:0];
   assign ret_entry = slot_entry_q[ret_sel];
@@ -230,7 +255,7 @@ module svr_copy_rd
       line_q[tail_q] <= next_line;
     end
     if (ret) begin
-      err_q[ret_entry] <= ldec_eng_rd_i.resp != RespOkay;
+      err_q[ret_entry] <= rd_q.resp != RespOkay;
     end
   end
 
@@ -247,7 +272,7 @@ module svr_copy_rd
       .rd_data_o(line_data_o),
       .wr_en_i  (ret),
       .wr_addr_i(ret_entry),
-      .wr_data_i(ldec_eng_rd_i.data)
+      .wr_data_i(rd_q.data)
   );
 
   // ==========================================================================

@@ -321,6 +321,26 @@ module svr_tier_ring
   // ==========================================================================
   // Responses
   // ==========================================================================
+  // A fill answer is registered before it is taken, because its data is
+  // written to the head buffer RAMs, and an input straight into a RAM pin
+  // cannot meet hold against the later clock of the macros.
+  logic rd_valid_q;
+  svr_drd_t rd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= msch_rd_valid_i && msch_rd_i.tag.src == SrcRing;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (msch_rd_valid_i && msch_rd_i.tag.src == SrcRing) begin
+      rd_q <= msch_rd_i;
+    end
+  end
+
   logic ret_fire;
   logic [PartW-1:0] ret_part;
   /* verilator lint_off UNUSEDSIGNAL */  // a spill answer needs only its line and first entry
@@ -334,10 +354,10 @@ module svr_tier_ring
   /* verilator lint_on UNUSEDSIGNAL */
   logic ack_err;
 
-  assign ret_fire = msch_rd_valid_i && msch_rd_i.tag.src == SrcRing;
-  assign ret_part = msch_rd_i.tag.idx[PartW-1:0];
-  assign ret_ctx  = ring_ctx_t'(msch_rd_i.ctx);
-  assign ret_err  = msch_rd_i.resp != RespOkay;
+  assign ret_fire = rd_valid_q;
+  assign ret_part = rd_q.tag.idx[PartW-1:0];
+  assign ret_ctx  = ring_ctx_t'(rd_q.ctx);
+  assign ret_err  = rd_q.resp != RespOkay;
   assign ret_ok   = ret_fire && !ret_err && !ret_ctx.bad;
   assign ret_num  = RingNumW'(ret_ctx.last) - RingNumW'(ret_ctx.first) + 1'b1;
   assign ack_fire = msch_wr_valid_i && msch_wr_i.tag.src == SrcRing;
@@ -492,7 +512,7 @@ module svr_tier_ring
       .ret_slot_i    (ret_ctx.slot),
       .ret_first_i   (ret_ctx.first),
       .ret_last_i    (ret_ctx.last),
-      .ret_data_i    (msch_rd_i.data),
+      .ret_data_i    (rd_q.data),
       .pop_fire_i    (pop_fire),
       .pop_head_i    (pop_head),
       .head_pop_i    (head_pop),
