@@ -186,7 +186,10 @@ so lines reach the compressor in issue order. The first pass reads lines 0
 to 63 in order. A recopy reads the dirty lines in increasing order.
 
 The line data is held in a 64 x 512 RAM (``svr_ram_1r1w``), written by
-the return and read at the head. A full head entry is read into an output
+the return and read at the head. A returned line is registered before the
+slot and the entry take it, so it is written one cycle after it arrives,
+because a unit input straight into a RAM pin cannot meet hold against the
+later clock of the macros. A full head entry is read into an output
 register and freed in the same cycle, so the buffer delivers one line per
 cycle with one cycle of latency. An entry can be written again only after a
 new issue, so a read never meets a write to its own entry.

@@ -181,10 +181,12 @@ that spill's answer. Spills and fills of all partitions are picked round
 robin (``svr_rr_arb``), the two kinds alternate, and one request is prepared
 at a time. The request carries priority ``PrioBg`` and the partition, and its
 context carries the line, the first and last entry, the head slot and a
-bad-line flag, so the answer needs no per-request state. Each request is
-charged as one background line to its ring's partition on
-``tier_qos_ring_charge_o`` (source BgSrcRing), in the cycle in which it is
-first shown on the lane.
+bad-line flag, so the answer needs no per-request state. A fill answer is
+registered before the ring takes it and writes its head slot in the next
+cycle, because a unit input straight into a RAM pin cannot meet hold
+against the later clock of the macros. Each request is charged as one
+background line to its ring's partition on ``tier_qos_ring_charge_o``
+(source BgSrcRing), in the cycle in which it is first shown on the lane.
 
 3.4 Errors
 ----------
