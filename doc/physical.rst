@@ -52,12 +52,13 @@ the routed extraction comes out a few picoseconds worse.
 ==============
 
 The layout set is a section of the shared package (``svr_pkg``) and of the
-descriptor cache package (``svr_mdc_pkg``), selected by the ``SVR_LAYOUT``
-define. It shrinks the structures whose cell count grows with a size, and
-it keeps every field width of the ports, the descriptor and the line
-formats. A partition or region number therefore stays 4 bits wide while
-only the first two partitions and four regions exist. The following table
-gives the sizes that differ.
+descriptor cache and copy engine packages (``svr_mdc_pkg``,
+``svr_copy_pkg``), selected by the ``SVR_LAYOUT`` define. It shrinks the
+structures whose cell count grows with a size, and it keeps every field
+width of the ports, the descriptor and the line formats. A partition or
+region number therefore stays 4 bits wide while only the first two
+partitions and four regions exist. The following table gives the sizes
+that differ.
 
 ===================================  ==========  ==========  ====================================
 Parameter                            Full        Layout      Reason
@@ -84,6 +85,12 @@ Output FIFO (``MdcOutDepth``)        8           4           Memory operations o
 Write-back entries (``MdcWbNum``)    8           4           Entry state, line compares and the
                                                              older-copy matrix
 Poison queue (``MdcPoisonNum``)      64          32          Flop FIFO of 70-bit entries
+Copy slots (``CopySlots``)           32          4           The two engine read entries bound
+                                                             the copy reads in flight
+Line buffer (``LineBufDepth``)       64          16          Line state in flops, filled by at
+                                                             most two reads in flight
+Beat queue (``BeatQueueDepth``)      4           2           618-bit beats in flops, and two
+                                                             beats still enter an empty queue
 ===================================  ==========  ==========  ====================================
 
 The read queue of the layout set holds its read shares (14 host, 4
@@ -93,28 +100,37 @@ its 32 entries. The tracker RAMs of 16 words sit in the low half of the
 32-word fakeregfile macro, so the macro count of the host port and the
 decompressor does not fall with the tracker count.
 
-The last four rows are sizes of the descriptor cache package. The
-update buffer and output FIFO only limit how many operations the issue
-stage lets into the pipeline, so fewer entries lower its throughput and
-change nothing else. The poison queue is never checked for room, and it
+The update buffer, output FIFO, write-back entries and poison queue are
+sizes of the descriptor cache package. The update buffer and output FIFO
+only limit how many operations the issue stage lets into the pipeline, so
+fewer entries lower its throughput and change nothing else. The poison queue is never checked for room, and it
 keeps the margin of the full size, 16 entries more than the host write
 credits.
 
-The descriptor cache geometry (128 sets of 8 ways), its 16 MSHRs and the
-copy slots keep their full sizes. The tags and descriptors are macros, but
-the valid, pending, dirty and pin bits and the replacement bits of every
+The descriptor cache geometry (128 sets of 8 ways) and its 16 MSHRs keep
+their full sizes. The tags and descriptors are macros, but the valid, pending, dirty and pin bits and the replacement bits of every
 set are 4,992 flops. Fewer sets would retile each of the four descriptor
 banks from two 256 by 256 macros into eight 128 by 64 macros. The
 per-partition MSHR limit of the register interface is a port field of
 ``MshrW`` + 1 bits, so ``MshrW`` stays 4, and fewer MSHRs would leave every
 MSHR index wider than the count it names.
 
-Three edits outside the package make the layout set build. The tracker
+The copy engine sizes apply to every copy engine, the one of ``svr_tier``
+and the two of ``svr_rpk``. A copy slot number keeps its 5 bits. The line
+buffer of 16 lines sits in the low half of the 32-word macro, which is 46
+bits wide, so a 512-bit line takes 12 macros where the 64-line buffer took
+8. The beat queue of two entries takes beats only when it is empty, so at
+the layout sizes an engine sends at most two destination beats in three
+cycles.
+
+Four edits outside the packages make the layout set build. The tracker
 limits that the registers reset to follow the tracker counts, the
 one-read one-write RAM wrapper maps an array shallower than 32 words onto
 the low words of the 32-word macro (the tracker RAMs, the free-list stack
-tops and the ring buffers), and the top-level testbench leaves out its copy
-engine phase count in a netlist build, which has no engine state to read.
+tops, the ring buffers and the copy engine's line buffer), the copy engine
+indexes its slot arrays by the low bits of a slot number, and the top-level
+testbench leaves out its copy engine phase count in a netlist build, which
+has no engine state to read.
 
 3 Constraints
 =============

@@ -181,10 +181,12 @@ that spill's answer. Spills and fills of all partitions are picked round
 robin (``svr_rr_arb``), the two kinds alternate, and one request is prepared
 at a time. The request carries priority ``PrioBg`` and the partition, and its
 context carries the line, the first and last entry, the head slot and a
-bad-line flag, so the answer needs no per-request state. Each request is
-charged as one background line to its ring's partition on
-``tier_qos_ring_charge_o`` (source BgSrcRing), in the cycle in which it is
-first shown on the lane.
+bad-line flag, so the answer needs no per-request state. A fill answer is
+registered before the ring takes it and writes its head slot in the next
+cycle, because a unit input straight into a RAM pin cannot meet hold
+against the later clock of the macros. Each request is charged as one
+background line to its ring's partition on ``tier_qos_ring_charge_o``
+(source BgSrcRing), in the cycle in which it is first shown on the lane.
 
 3.4 Errors
 ----------
@@ -438,6 +440,10 @@ and those with source SrcTier to the engine. An engine error report goes to
 (in the one cycle in which a popped entry is read, every region counts as
 busy), while a command of region n waits for the engine, and while the
 engine reports region n. A held region counts less, as section 8 gives.
+The output is registered and follows these conditions one cycle late,
+because the hold and the forces that withdraw a command are inputs of the
+unit. A region commit looks at it from the second cycle of its hold on, when
+it already shows the hold.
 
 8 Region Hold
 =============
