@@ -299,5 +299,6 @@ module tb_top;
 `include "tb_quiesce_tests.svh"
 `include "tb_erraddr_tests.svh"
 `include "tb_port_tests.svh"
+`include "tb_fetchfail_tests.svh"
 
 endmodule
