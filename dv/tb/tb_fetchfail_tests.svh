@@ -623,11 +623,13 @@
   // page 0 hot, and while its promotion waits for the bucket, its
   // descriptor starts failing and leaves the cache. Reads of page 0 must be
   // answered within the completion bound (SLVERR, code 3), and the promotion
-  // must end, so the block rests once the bucket has filled. The bucket may
-  // start below zero by one move's charge and settlement (section 12.5), so
-  // the wait is counted for twice the start charge.
+  // must end, so the block rests once the bucket has filled. After the
+  // control the bucket may lie below the charge by one move's charge and
+  // settlement (section 12.5), so that wait is counted for twice the start
+  // charge.
   task automatic test_fetchfail_promote();
     longint unsigned start;
+    longint unsigned control;
     longint unsigned evicted;
     longint unsigned bound;
     int              fetches;
@@ -649,13 +651,18 @@
     csr_write(SVR_TIER_SAMPLE, 0);
     csr_write(SVR_TIER_PROMOTE, 2);
 
-    // control: page 1 is promoted once the bucket holds its start charge
+    // control: the bucket starts at level 0, and page 1 is promoted once it
+    // holds the start charge. The check of the bound comes at the end, so
+    // that the failing case still runs.
     start = cycle;
-    bound = ff_bucket_wait(2 * 49, FfBgRate) + FfMove + FfSlack;
+    bound = ff_bucket_wait(49, FfBgRate) + FfMove + FfSlack;
     for (int count = 0; count < 4; count++) read_line(0, host_addr(TierRgn, 1, count), ff_id());
     host_idle();
-    wait_frames(0, 1, 1'b0, int'(bound), "control promotion of page 1");
-    ff_rest("tb_fetchfail_promote control", start, bound);
+    wait_frames(0, 1, 1'b0, int'(CompletionBound), "control promotion of page 1");
+    control = cycle - start;
+    $display("MEASURE tb_fetchfail_promote control: page 1 promoted within %0d cycles, bound %0d",
+             control, bound);
+    ff_rest("tb_fetchfail_promote control", cycle, FfMove + FfSlack);
 
     // page 0 hot, then failing while its promotion waits
     for (int count = 0; count < 4; count++) read_line(0, host_addr(TierRgn, 0, count), ff_id());
@@ -684,6 +691,8 @@
     csr_write(svr_part_addr(0, SVR_PART_BG_TOKEN), 0);
     ff_read_pages(0, 0, 2);
     tier_final_walk();
+    if (control > bound)
+      fail($sformatf("control promotion took %0d cycles from level 0, bound %0d", control, bound));
   endtask
 
   // ==========================================================================
