@@ -573,6 +573,58 @@ Test                             Section       Checks
                                                the memory port, against the 1,500-cycle bound of section 3
 ===============================  ============  ==================================================================
 
+3.9 Failing descriptor fetches
+------------------------------
+
+The tests of this section answer every fetch of one or more descriptor
+lines with SLVERR from some point on, through the DRAM model, in each path
+that fetches a tiered descriptor. A descriptor is pushed out of the cache
+by reads of the 16 pages that share its set, or by a flush and a region
+commit. Each test checks the host responses against the scoreboard, the
+time to rest against a bound derived in the test from sections 6.4, 12.3,
+12.5 and 12.6 of the interface specification, and the final walk once the
+fetches are mended. The bounds take the look-up time *A* of section 12.6
+as 256 cycles and a move as 4,000 cycles, both from the issue and latency
+bounds of sections 3, 6.4 and 12.5. A rest is reached when ``IDLE`` reads
+0xF and ``TIER_IDLE`` 0xFFFFFFFF, and it must hold for 4,000 cycles of
+polling with no memory-port request. Each test prints its figures as
+``MEASURE`` lines, and each also checks that a fetch of the failing line
+was answered SLVERR, so that the case was reached.
+
+The following table lists the tests.
+
+=================================  ============  ==============================================================
+Test                               Section       Checks
+=================================  ============  ==============================================================
+``tb_fetchfail_demote``            9, 12.4,      the descriptor of the page demoted first fails from its first
+                                   12.6          copy read on, under host traffic to the page; the others are
+                                                 demoted to ``PART_FRAME_LOW``, the block rests and the page
+                                                 reads its data or SLVERR
+``tb_fetchfail_mixed``             9, 11.4,      one of eight pages always fails; the sweep reaches
+                                   12.6          ``PART_FRAME_LOW`` 2, then rests with that page alone at
+                                                 watermarks 0; ``ERR_COUNT`` is one per failed fetch and one
+                                                 per SLVERR line; after the mend a watermark write wakes the
+                                                 sweep and the page is demoted
+``tb_fetchfail_forced``            12.3, 12.6    a parked first write whose forced lap finds only failing
+                                                 pages is answered SLVERR (code 13) within two laps and a
+                                                 retry interval; after the mend it is answered OKAY and the
+                                                 forced lap demotes all four pages, as the control lap of a
+                                                 second partition does; the ring still names every page
+``tb_fetchfail_repack``            6.4, 12.4     a write parked for a repack is answered at its next retry
+                                                 once its descriptor fails, and the repack, held by a slow
+                                                 background bucket, ends so the block rests
+``tb_fetchfail_promote``           6.4, 11.3,    a promotion held by a slow background bucket while its
+                                   12.4, 12.5    descriptor fails; reads of the page complete within the
+                                                 completion bound and the block rests; a control promotion of
+                                                 another page must start once the bucket, from level 0, holds
+                                                 its start charge of 49 lines
+``tb_fetchfail_two_part``          12.6          a failing page of partition 1 keeps neither partition 0's
+                                                 sweep (*W* = 2) nor ``IDLE`` busy; each partition rests
+``tb_fetchfail_intermittent``      9, 12.6       a descriptor line failing on every second fetch under host
+                                                 traffic; every response is checked, the block rests and the
+                                                 final walk passes once the failing stops
+=================================  ============  ==============================================================
+
 4 Cover Points
 ==============
 
