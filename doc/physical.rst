@@ -272,7 +272,11 @@ and their figures below come from timing the database of the stage they
 reached again with the constraints of section 3. A unit whose layout would
 take more than an hour was stopped and is reported at the stage it reached,
 and the units past 90,000 cells were taken through synthesis only.
-``svr_hif`` was synthesized alone first and then placed.
+``svr_hif`` was synthesized alone first and then placed. ``svr_mdc`` was
+laid out alone with three flow threads (``PNR_JOBS=1 PNR_CORES=3``, with
+``make pnr`` limited to that unit by calling ``syn/pnr.sh mdc``), once on
+the RTL of commit 6a02b65 and once on that of commit 7ac48ab, and its
+figures come from timing the database of the stage reached in the same way.
 The following table gives the stage reached, the size, the run time and the
 RTL commit of each unit. Cells and area leave out tap cells and fillers, the
 area includes the macros, and for a unit that stopped at synthesis it is the
@@ -289,7 +293,7 @@ Unit           Stage reached         Cells,     Cells,    Macros  Area      DRC 
 ``svr_ldec``   Placement             71,963     75,740    54      20,711.6  \-   14,527   54 min    2a0ebce
 ``svr_hif``    Placement             55,757     60,753    39      11,869.1  \-   \-       27 min    2a0ebce
 ``svr_msch``   Synthesis             102,168    \-        \-      17,860.3  \-   \-       4 min     2a0ebce
-``svr_mdc``    Synthesis             183,047    \-        \-      51,935.8  \-   \-       18 min    2a0ebce
+``svr_mdc``    Clock tree synthesis  124,288    161,156   42      48,236.5  \-   21,267   76 min    6a02b65
 ``svr_tier``   Synthesis             91,877     \-        \-      17,036.3  \-   \-       4 min     2a0ebce
 ``svr_rpk``    Synthesis             159,047    \-        \-      25,995.5  \-   \-       7 min     2a0ebce
 =============  ====================  =========  ========  ======  ========  ===  =======  ========  =======
@@ -300,17 +304,18 @@ the parasitics are extracted by OpenRCX, after global routing and clock tree
 synthesis they are the flow's estimates with propagated clocks, and after
 placement the clocks are ideal.
 
-=============  ====================  ======  =====  ======  =====  =========  ========  =========  ========
-Unit           Stage                 Setup,  Hold,  Setup,  Hold,  Recovery,  Removal,  Recovery,  Removal,
-                                     WC      WC     BC      BC     WC         WC        BC         BC
-=============  ====================  ======  =====  ======  =====  =========  ========  =========  ========
-``svr_qos``    Routed                56.2    33.0   182.1   5.4    818.7      50.6      962.0      14.0
-``svr_csr``    Routed                41.6    49.8   620.1   3.3    565.5      55.5      801.0      21.4
-``svr_lcmp``   Routed                -160.8  36.7   -72.1   5.3    949.9      71.9      1,019.9    21.4
-``svr_alloc``  Clock tree synthesis  -399.6  26.2   -202.3  5.2    501.4      48.2      756.7      13.4
-``svr_ldec``   Placement             113.8   1.7    576.5   -49.5  650.8      123.9     847.8      76.4
-``svr_hif``    Placement             -14.5   -29.0  521.9   -49.1  560.7      1.0       841.1      -10.0
-=============  ====================  ======  =====  ======  =====  =========  ========  =========  ========
+=============  ====================  ======  =====  ======  ======  =========  ========  =========  ========
+Unit           Stage                 Setup,  Hold,  Setup,  Hold,   Recovery,  Removal,  Recovery,  Removal,
+                                     WC      WC     BC      BC      WC         WC        BC         BC
+=============  ====================  ======  =====  ======  ======  =========  ========  =========  ========
+``svr_qos``    Routed                56.2    33.0   182.1   5.4     818.7      50.6      962.0      14.0
+``svr_csr``    Routed                41.6    49.8   620.1   3.3     565.5      55.5      801.0      21.4
+``svr_lcmp``   Routed                -160.8  36.7   -72.1   5.3     949.9      71.9      1,019.9    21.4
+``svr_alloc``  Clock tree synthesis  -399.6  26.2   -202.3  5.2     501.4      48.2      756.7      13.4
+``svr_ldec``   Placement             113.8   1.7    576.5   -49.5   650.8      123.9     847.8      76.4
+``svr_hif``    Placement             -14.5   -29.0  521.9   -49.1   560.7      1.0       841.1      -10.0
+``svr_mdc``    Clock tree synthesis  -185.7  -84.6  343.3   -197.9  368.4      119.4     686.8      11.2
+=============  ====================  ======  =====  ======  ======  =========  ========  =========  ========
 
 ``svr_qos`` and ``svr_csr`` pass every check of section 4. Both ends of the
 splits between them were run, and each keeps positive slack on its side of
@@ -336,6 +341,7 @@ Unit           Start                     End                                    
 ``svr_alloc``  ``csr_alloc_sel_i``       ``alloc_csr_lost_o``, ``alloc_csr_count_o``  -399.6     -202.3     Feedthrough
 ``svr_alloc``  ``hif_alloc_eng_hold_i``  Frame stack RAM write data                   -173.6     0 or more  Input to RAM
 ``svr_alloc``  ``free_i``                ``freeing_q``                                -63.2      0 or more  Input to flop
+``svr_mdc``    ``rpk_mdc_capfail_pg_i``  Output FIFO and update buffer data           -185.7     0 or more  Input to flop
 =============  ========================  ===========================================  =========  =========  =============
 
 The two feedthroughs of ``svr_lcmp`` both pass the ready of the descriptor
@@ -371,9 +377,76 @@ BC corner with ideal clocks.
 ``svr_hif`` was placed in the last half hour and stopped there. Its hold
 figures are those before the hold repair of clock tree synthesis, and its
 worst setup path at the WC corner runs from ``csr_hif_region_i`` into the
-dispatcher's credit total (-14.5 ps). ``svr_msch``, ``svr_mdc``,
-``svr_tier`` and ``svr_rpk`` did not go past synthesis, so their layout
-results are not known in this release.
+dispatcher's credit total (-14.5 ps). ``svr_msch``, ``svr_tier`` and
+``svr_rpk`` did not go past synthesis, so their layout results are not
+known in this release.
+
+``svr_mdc`` comes to 124,288 cells at the sizes of section 2, down from
+183,047 before its update buffer, output FIFO, write-back entries and poison
+queue were made smaller there. The following table gives the cells of its
+largest parts from a hierarchical synthesis at the same sizes
+(``SVR_LAYOUT=1 SYNTH_HIERARCHICAL=1 make synth-unit UNIT=mdc``, 126,196
+cells in all, worst setup slack +78.7 ps at the WC corner without wires).
+
+============================  ============================  ======  ======================
+Part                          Instance                      Cells   Size that sets it
+============================  ============================  ======  ======================
+Tag state and replacement     ``u_cache.u_tag``             28,464  Sets and ways
+Update buffer                 ``u_data``                    18,054  ``MdcUpdNum``
+Output FIFO                   ``u_out``                     13,327  ``MdcOutDepth``
+Engine lock slots             ``u_lock``                    12,555  Copy engines
+Poison queue                  ``u_cache.u_int.u_poison``    12,066  ``MdcPoisonNum``
+MSHRs                         ``u_cache.u_mshr``            10,157  ``NumMshr``
+Modify slot and placement     ``u_mod``                     9,189   \-
+Write-back entries            ``u_cache.u_wb``              5,100   ``MdcWbNum``
+Top level                     ``svr_mdc``                   5,050   \-
+Free FIFO                     ``u_free``                    4,811   ``MdcFreeDepth``
+Hit stage                     ``u_cache.u_hit``             4,721   \-
+============================  ============================  ======  ======================
+
+A flop with an enable maps to a flop and a multiplexer in this library, so
+a stored bit of a FIFO or buffer costs about five cells with its read
+multiplexer. The lock slots, the modify slot, the hit and issue stages and
+the top level come to about 33,000 cells that no size of the package sets,
+and the tag state stays with the cache geometry (section 2). The unit
+therefore cannot come near the 20,000 to 25,000 cells that one flow run
+lays out within the hour here without a change of the design, such as a
+smaller cache, fewer copy engines or a split of the unit into two layout
+units.
+
+The first run reached the end of clock tree synthesis after 76 minutes and
+was stopped in global routing. It fails setup at the WC corner on paths
+that start at link inputs and end deep in the pipeline. The page of the
+last capacity abort (``rpk_mdc_capfail_pg_i``) runs through the page
+compare and the placement decision into the output FIFO and the update
+buffer. After placement the frame offer (``alloc_mdc_frame_i``, -110.6 ps)
+also fails into the update buffer, and the partition configuration
+(``csr_mdc_part_i``, -83.1 ps) through the MSHR quota into the tag state
+bits. The hold figures are those left by the repair of clock tree
+synthesis, which inserted 21,267 buffers and could not repair the write
+data of the MSHR queue macro. Its clock pin arrives 139 ps (WC) to 175 ps
+(BC) after that of the flop that drives it, the same macro clock skew as in
+``svr_ldec``.
+
+The RTL of commit 7ac48ab registers the capacity-abort flags with their
+pages and the MSHR limits where they enter, and after placement those two
+links keep 744.2 ps and 1,201.5 ps of slack at the WC corner. The second
+run, on that RTL, stopped after 39 minutes, because detailed placement
+could not place 21 instances (buffers of long wires and cells beside an
+MSHR fill RAM macro). After placement and resizing it fails setup at the WC
+corner by 288.0 ps, against 222.8 ps for the first run at the same stage.
+Its worst path starts at the modify slot's own request register
+(``m_req_q``) and reaches the output FIFO through the same page compare and
+placement decision, and buffers of long wires make up more than half of
+its delay. The read return (``msch_rd_i``) into the layout counts of an
+MSHR fill fails by 239.7 ps, and the frame head of ``svr_hif``
+(``hif_mdc_frame_head_i``) and the frame offer into the output FIFO by
+193.9 ps and 159.2 ps. Closing these needs the placement decision of the
+modify slot split over two stages and the counts of a fill taken after a
+register, which was not tried. The figures of the second run after
+placement and resizing are the following, in picoseconds: setup -288.0
+(WC) and 414.3 (BC), hold -31.6 (WC) and -50.9 (BC) before the hold repair,
+recovery 492.0 (WC) and 723.6 (BC), removal 57.0 (WC) and 14.7 (BC).
 
 6 Gate-Level Test
 =================
