@@ -323,17 +323,6 @@ the parasitics are extracted by OpenRCX, after global routing and clock tree
 synthesis they are the flow's estimates with propagated clocks, and after
 placement the clocks are ideal.
 
-Unit           Stage                 Setup,  Hold,  Setup,  Hold,  Recovery,  Removal,  Recovery,  Removal,
-                                     WC      WC     BC      BC     WC         WC        BC         BC
-=============  ====================  ======  =====  ======  =====  =========  ========  =========  ========
-``svr_qos``    Routed                32.4    23.3   603.8   5.6    751.9      23.3      932.4      7.1
-``svr_csr``    Routed                41.6    49.8   620.1   3.3    565.5      55.5      801.0      21.4
-``svr_lcmp``   Routed                123.0   31.2   561.7   3.7    950.9      46.8      1,021.1    9.5
-``svr_alloc``  Clock tree synthesis  -399.6  26.2   -202.3  5.2    501.4      48.2      756.7      13.4
-``svr_ldec``   Placement             113.8   1.7    576.5   -49.5  650.8      123.9     847.8      76.4
-``svr_hif``    Placement             -14.5   -29.0  521.9   -49.1  560.7      1.0       841.1      -10.0
-=============  ====================  ======  =====  ======  =====  =========  ========  =========  ========
-=======
 =============  ====================  ======  =====  ======  ======  =========  ========  =========  ========
 Unit           Stage                 Setup,  Hold,  Setup,  Hold,   Recovery,  Removal,  Recovery,  Removal,
                                      WC      WC     BC      BC      WC         WC        BC         BC

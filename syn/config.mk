@@ -42,6 +42,6 @@ export HOLD_SLACK_MARGIN       ?= 8
 export POST_FINAL_REPORT_TCL = $(REPO)/syn/corners.tcl
 
 # Arrays over 4,096 bits are behind the RAM wrappers, except the descriptor
-# update buffer (8 x 640 bits), which is flops by design.
+# update buffer, which is flops by design.
 export SYNTH_MEMORY_MAX_BITS = 8192
 export SYNTH_SLANG_ARGS    = --unroll-limit=65536
