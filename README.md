@@ -232,7 +232,8 @@ other units on that of commit 2a0ebce, before the registered ready of
 | svr_alloc | 51,889 | clock tree synthesis; stopped in the repair after global routing | -399.6 / -202.3 | +26.2 / +5.2 | pass at both corners | `make pnr` |
 | svr_ldec | 71,963 | placement; clock tree synthesis failed (hold buffers on the RAM write data could not be placed) | +113.8 / +576.5 | +1.7 / -49.5 | pass at both corners | `make pnr` |
 | svr_hif | 55,757 | placement | -14.5 / +521.9 | -29.0 / -49.1 | removal fails at BC (-10.0 ps, ideal clocks) | `make pnr` |
-| svr_msch, svr_mdc, svr_tier, svr_rpk | 102,168, 183,047, 91,877, 159,047 | synthesis only | \- | \- | \- | `make pnr` |
+| svr_mdc | 124,288 | clock tree synthesis (first of two runs, stopped after 76 minutes in global routing; the second, on the registered inputs of commit 7ac48ab, failed in detailed placement beside an MSHR fill RAM macro) | -185.7 / +343.3 | -84.6 / -197.9 | pass at both corners | `make pnr` |
+| svr_msch, svr_tier, svr_rpk | 102,168, 91,877, 159,047 | synthesis only | \- | \- | \- | `make pnr` |
 
 ## Known issues
 
