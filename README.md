@@ -209,8 +209,9 @@ The design is far past 40,000 cells, so `make pnr` takes it unit by unit
 from one configuration and one constraint file (`syn/config.mk`,
 `syn/constraint.sdc`), on ASAP7 at 2,222 ps, at the layout sizes that the
 package selects with `SVR_LAYOUT`: 2 partitions, 4 regions, 16 trackers of
-each kind and 32 entries in each scheduler queue, with every port and field
-width kept. At full size the larger units hold 100,000 to 350,000 cells, and a
+each kind, 32 entries in each scheduler queue, 4 entries in each of the
+descriptor cache's update buffer, output FIFO and write-back buffer, and 4
+copy slots in each copy engine, with every port and field width kept. At full size the larger units hold 100,000 to 350,000 cells, and a
 flow run of more than about 30,000 cells takes over an hour on these
 machines. `doc/physical.rst` gives the sizes, the constraints and the
 results. Every link between two units splits the period less the 50 ps
