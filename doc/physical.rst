@@ -43,9 +43,12 @@ Variable                     Default  Use
                                       synthesis and global routing aims for
 ===========================  =======  =================================================
 
-No unit overrides a default in this release. The hold margin is a target of
-the repair and not a constraint, so the checks of section 4 still pass at
-zero slack. It is there because the repair works on estimated parasitics and
+Only ``svr_tier`` overrides a default in this release. It is laid out with
+``CORE_UTILIZATION=30``, given on the command line of ``syn/pnr.sh``,
+because with the default the detailed placement after its hold repair found
+no site for 21 hold buffers beside its RAM macros (section 5). The hold
+margin is a target of the repair and not a constraint, so the checks of
+section 4 still pass at zero slack. It is there because the repair works on estimated parasitics and
 the routed extraction comes out a few picoseconds worse.
 
 2 Layout Sizes
@@ -267,7 +270,11 @@ and their figures below come from timing the database of the stage they
 reached again with the constraints of section 3. A unit whose layout would
 take more than an hour was stopped and is reported at the stage it reached,
 and the units past 90,000 cells were taken through synthesis only.
-``svr_hif`` was synthesized alone first and then placed.
+``svr_hif`` was synthesized alone first and then placed. ``svr_tier`` was
+laid out alone later, with three flow threads beside the runs of other
+units (``CORE_UTILIZATION=30 BUILD_DIR=build PNR_JOBS=1 PNR_CORES=3 bash
+syn/pnr.sh tier``, the script that ``make pnr`` runs), and it was stopped
+after 80 minutes of flow time.
 The following table gives the stage reached, the size, the run time and the
 RTL commit of each unit. Cells and area leave out tap cells and fillers, the
 area includes the macros, and for a unit that stopped at synthesis it is the
@@ -283,9 +290,9 @@ Unit           Stage reached         Cells,     Cells,    Macros  Area      DRC 
 ``svr_alloc``  Clock tree synthesis  51,889     66,662    32      11,265.5  \-   8,442    74 min    2a0ebce
 ``svr_ldec``   Placement             71,963     75,740    54      20,711.6  \-   14,527   54 min    2a0ebce
 ``svr_hif``    Placement             55,757     60,753    39      11,869.1  \-   \-       27 min    2a0ebce
+``svr_tier``   Clock tree synthesis  89,545     111,778   44      18,939.2  \-   14,569   80 min    8bc2a00
 ``svr_msch``   Synthesis             102,168    \-        \-      17,860.3  \-   \-       4 min     2a0ebce
 ``svr_mdc``    Synthesis             183,047    \-        \-      51,935.8  \-   \-       18 min    2a0ebce
-``svr_tier``   Synthesis             91,877     \-        \-      17,036.3  \-   \-       4 min     2a0ebce
 ``svr_rpk``    Synthesis             159,047    \-        \-      25,995.5  \-   \-       7 min     2a0ebce
 =============  ====================  =========  ========  ======  ========  ===  =======  ========  =======
 
@@ -295,17 +302,18 @@ the parasitics are extracted by OpenRCX, after global routing and clock tree
 synthesis they are the flow's estimates with propagated clocks, and after
 placement the clocks are ideal.
 
-=============  ====================  ======  =====  ======  =====  =========  ========  =========  ========
-Unit           Stage                 Setup,  Hold,  Setup,  Hold,  Recovery,  Removal,  Recovery,  Removal,
-                                     WC      WC     BC      BC     WC         WC        BC         BC
-=============  ====================  ======  =====  ======  =====  =========  ========  =========  ========
-``svr_qos``    Routed                56.2    33.0   182.1   5.4    818.7      50.6      962.0      14.0
-``svr_csr``    Routed                41.6    49.8   620.1   3.3    565.5      55.5      801.0      21.4
-``svr_lcmp``   Routed                -160.8  36.7   -72.1   5.3    949.9      71.9      1,019.9    21.4
-``svr_alloc``  Clock tree synthesis  -399.6  26.2   -202.3  5.2    501.4      48.2      756.7      13.4
-``svr_ldec``   Placement             113.8   1.7    576.5   -49.5  650.8      123.9     847.8      76.4
-``svr_hif``    Placement             -14.5   -29.0  521.9   -49.1  560.7      1.0       841.1      -10.0
-=============  ====================  ======  =====  ======  =====  =========  ========  =========  ========
+=============  ====================  ======  ======  ======  ======  =========  ========  =========  ========
+Unit           Stage                 Setup,  Hold,   Setup,  Hold,   Recovery,  Removal,  Recovery,  Removal,
+                                     WC      WC      BC      BC      WC         WC        BC         BC
+=============  ====================  ======  ======  ======  ======  =========  ========  =========  ========
+``svr_qos``    Routed                56.2    33.0    182.1   5.4     818.7      50.6      962.0      14.0
+``svr_csr``    Routed                41.6    49.8    620.1   3.3     565.5      55.5      801.0      21.4
+``svr_lcmp``   Routed                -160.8  36.7    -72.1   5.3     949.9      71.9      1,019.9    21.4
+``svr_alloc``  Clock tree synthesis  -399.6  26.2    -202.3  5.2     501.4      48.2      756.7      13.4
+``svr_ldec``   Placement             113.8   1.7     576.5   -49.5   650.8      123.9     847.8      76.4
+``svr_hif``    Placement             -14.5   -29.0   521.9   -49.1   560.7      1.0       841.1      -10.0
+``svr_tier``   Clock tree synthesis  -275.2  -71.8   -135.0  -225.2  462.7      60.3      734.7      17.9
+=============  ====================  ======  ======  ======  ======  =========  ========  =========  ========
 
 ``svr_qos`` and ``svr_csr`` pass every check of section 4. Both ends of the
 splits between them were run, and each keeps positive slack on its side of
@@ -315,23 +323,28 @@ every split link. On the driving side ``csr_part_o`` has 681.8 ps and
 ``qos_csr_bg_sum_i`` 104.6 ps and ``alloc_csr_chunk_avail_i`` 41.6 ps. The
 allocator's own outputs of the split links keep 502.7 ps to 744.8 ps after
 clock tree synthesis. The copy engines of ``svr_tier`` and ``svr_rpk`` send
-their charges from registers, but neither unit has been laid out, and
-``svr_hif`` and ``svr_mdc`` only gain time from the ``csr_part_o`` split.
+their charges from registers. After clock tree synthesis of ``svr_tier``
+its four charge outputs keep 661.3 ps to 746.8 ps at the WC corner, and
+``svr_rpk`` has not been laid out. ``svr_hif`` and ``svr_mdc`` only gain
+time from the ``csr_part_o`` split.
 
 The following table lists the paths with negative setup slack in these
 runs, in picoseconds, at the stage of the first table. A feedthrough cannot
 meet the even split of both of its links, because it spends the time of its
 own logic twice.
 
-=============  ========================  ===========================================  =========  =========  =============
-Unit           Start                     End                                          Setup, WC  Setup, BC  Kind
-=============  ========================  ===========================================  =========  =========  =============
-``svr_lcmp``   ``lcmp_mdc_ready_i``      ``hif_lcmp_ready_o``                         -160.8     -72.1      Feedthrough
-``svr_lcmp``   ``lcmp_mdc_ready_i``      ``lcmp_ldec_store_valid_o``                  -122.6     -61.4      Feedthrough
-``svr_alloc``  ``csr_alloc_sel_i``       ``alloc_csr_lost_o``, ``alloc_csr_count_o``  -399.6     -202.3     Feedthrough
-``svr_alloc``  ``hif_alloc_eng_hold_i``  Frame stack RAM write data                   -173.6     0 or more  Input to RAM
-``svr_alloc``  ``free_i``                ``freeing_q``                                -63.2      0 or more  Input to flop
-=============  ========================  ===========================================  =========  =========  =============
+=============  ============================  ===========================================  =========  =========  =============
+Unit           Start                         End                                          Setup, WC  Setup, BC  Kind
+=============  ============================  ===========================================  =========  =========  =============
+``svr_lcmp``   ``lcmp_mdc_ready_i``          ``hif_lcmp_ready_o``                         -160.8     -72.1      Feedthrough
+``svr_lcmp``   ``lcmp_mdc_ready_i``          ``lcmp_ldec_store_valid_o``                  -122.6     -61.4      Feedthrough
+``svr_alloc``  ``csr_alloc_sel_i``           ``alloc_csr_lost_o``, ``alloc_csr_count_o``  -399.6     -202.3     Feedthrough
+``svr_alloc``  ``hif_alloc_eng_hold_i``      Frame stack RAM write data                   -173.6     0 or more  Input to RAM
+``svr_alloc``  ``free_i``                    ``freeing_q``                                -63.2      0 or more  Input to flop
+``svr_tier``   ``mdc_tier_append_valid_i``   ``tier_mdc_append_ok_o``                     -275.2     -135.0     Feedthrough
+``svr_tier``   ``alloc_tier_freed_i``,       ``tier_mdc_lapfail_o``                       -107.8     -50.4      Feedthrough
+               ``alloc_mdc_frame_valid_i``
+=============  ============================  ===========================================  =========  =========  =============
 
 The two feedthroughs of ``svr_lcmp`` both pass the ready of the descriptor
 cache's issue stage into the compressor's outputs without a register in
@@ -366,9 +379,75 @@ BC corner with ideal clocks.
 ``svr_hif`` was placed in the last half hour and stopped there. Its hold
 figures are those before the hold repair of clock tree synthesis, and its
 worst setup path at the WC corner runs from ``csr_hif_region_i`` into the
-dispatcher's credit total (-14.5 ps). ``svr_msch``, ``svr_mdc``,
-``svr_tier`` and ``svr_rpk`` did not go past synthesis, so their layout
-results are not known in this release.
+dispatcher's credit total (-14.5 ps). ``svr_msch``, ``svr_mdc`` and
+``svr_rpk`` did not go past synthesis, so their layout results are not
+known in this release.
+
+The layout sizes of section 2 leave ``svr_tier`` at 89,545 cells, so it
+cannot be laid out within the hour. Most of the unit is the datapath of its
+copy engine, whose size follows from the line and page formats and from no
+count of section 2. The following table gives its parts in a hierarchical
+synthesis at the layout sizes (``SVR_LAYOUT=1 SYNTH_HIERARCHICAL=1
+SYNTH_MINIMUM_KEEP_SIZE=100 make synth-unit UNIT=tier``). This netlist
+holds 118,387 cells, more than the flat one, because no logic is merged
+across the modules it keeps.
+
+=================================  ==============================================  =======
+Part                               Modules                                         Cells
+=================================  ==============================================  =======
+Compressor                         ``svr_lcmp`` and its stages                     36,837
+Packer                             ``svr_copy_pack``, ``svr_ldec_form``            31,821
+Copy control, sizing and metering  ``svr_copy``, ``svr_copy_rd``,                  16,316
+                                   ``svr_copy_meter``, ``svr_copy_size``,
+                                   ``svr_copy_span``
+Ring control and buffers           ``svr_tier_ring``, ``svr_tier_ring_buf``        8,721
+Beat queue                         ``svr_copy_wr``                                 8,546
+Ring requests                      ``svr_tier_ring_req``                           7,931
+Sweep, promotion queue and rearm   ``svr_tier_sweep``, ``svr_tier_promo``,         4,910
+                                   ``svr_tier_rearm``
+Top level and lane multiplexers    ``svr_tier``, ``svr_tier_arb2``                 3,195
+RAM wrappers                       ``svr_ram_1r1w``                                110
+=================================  ==============================================  =======
+
+The compressor and the packer hold 512-bit stage registers and the class
+and offset tables of a 64-line page, the ring requests turn a 512-bit line
+to the ring's entry order, and the beat queue holds 618-bit beats in flops.
+A unit of about 20,000 cells would need a shorter line or page, which
+changes the formats.
+
+The first attempt on ``svr_tier``, with the default configuration and the
+RTL of commit 45b740c, failed after 44 minutes in clock tree synthesis. Its
+hold repair inserted 17,839 buffers and then detailed placement found no
+site for 21 of them. The repair had left the fill data (``msch_rd_i``) and
+the copy-read line (``ldec_eng_rd_i``) at -161.2 ps and -136.6 ps of hold
+slack at the BC corner, because both ran from an input straight into the
+write data of RAM macros. After placement its worst setup path ran from
+``mdc_tier_force_i`` into ``tier_csr_busy_o`` (-511.1 ps at the WC
+corner). The RTL of commit 8bc2a00 registers the busy output and both
+answers before their RAMs. The second attempt, with that RTL and
+``CORE_UTILIZATION=30``, placed every hold buffer of clock tree synthesis
+(14,569). Which of the two changes made room for them is not known. It was
+stopped after 80 minutes in the hold repair after global routing, which
+had left the worst hold slack on the routing estimate at -202.3 ps (a read
+address of a tail buffer macro) and the total at -3,873 ps. Its figures
+are those of the database after clock tree synthesis, timed again with
+``syn/corners.tcl``.
+
+At that stage setup fails only on the two feedthroughs of the table above.
+``tier_mdc_append_ok_o`` depends on ``mdc_tier_append_valid_i`` because the
+offer withholds a place that the sweep takes in a cycle without an arriving
+append, although the tiering specification (section 3.2) gives the offer
+as a function of flops. The lapfail output is masked by the allocator's
+frame offer and free level in the same cycle, as the tiering specification
+requires (section 5). Neither path can be
+registered without changing the interface between ``svr_tier`` and
+``svr_mdc``. A split toward ``svr_tier`` of these links would give them
+time, but it is not set, because no run of ``svr_mdc`` or ``svr_alloc``
+passes with it. Hold fails on the write data of the RAM macros, which now
+comes from flops. The clock of the macros arrives later than that of the
+flops, by 240.6 ps from the fill register to a head buffer macro at the BC
+corner, as in ``svr_ldec``, and the repair of clock tree synthesis stopped
+at -225.2 ps.
 
 6 Gate-Level Test
 =================

@@ -217,10 +217,10 @@ the SDC gives it for links driven from registers), so unit runs that pass
 close the paths between units. The block's own ports keep 25% of the period
 outside, each unit's `rst_ni` is timed as a synchronous input from the reset
 synchronizer, and `make pnr` checks recovery and removal at every
-asynchronous reset pin at both corners. The following table gives the runs,
-all made on the RTL of commit 2a0ebce, before the registered readies of
-`svr_lcmp` and `svr_msch`, the registered mode bit of `svr_qos`, the wider
-write context and the resting sweep.
+asynchronous reset pin at both corners. The following table gives the runs.
+All but the one of `svr_tier` were made on the RTL of commit 2a0ebce, before
+the registered readies of `svr_lcmp` and `svr_msch`, the registered mode bit
+of `svr_qos`, the wider write context and the resting sweep.
 
 | Unit | Cells after synthesis | Reached | Setup WC / BC (ps) | Hold WC / BC (ps) | Recovery, removal | Measured by |
 |---|---|---|---|---|---|---|
@@ -230,7 +230,8 @@ write context and the resting sweep.
 | svr_alloc | 51,889 | clock tree synthesis; stopped in the repair after global routing | -399.6 / -202.3 | +26.2 / +5.2 | pass at both corners | `make pnr` |
 | svr_ldec | 71,963 | placement; clock tree synthesis failed (hold buffers on the RAM write data could not be placed) | +113.8 / +576.5 | +1.7 / -49.5 | pass at both corners | `make pnr` |
 | svr_hif | 55,757 | placement | -14.5 / +521.9 | -29.0 / -49.1 | removal fails at BC (-10.0 ps, ideal clocks) | `make pnr` |
-| svr_msch, svr_mdc, svr_tier, svr_rpk | 102,168, 183,047, 91,877, 159,047 | synthesis only | \- | \- | \- | `make pnr` |
+| svr_tier | 89,545 | clock tree synthesis; stopped after 80 minutes in the repair after global routing (RTL of commit 8bc2a00, `CORE_UTILIZATION=30`) | -275.2 / -135.0 | -71.8 / -225.2 | pass at both corners | `make pnr` |
+| svr_msch, svr_mdc, svr_rpk | 102,168, 183,047, 159,047 | synthesis only | \- | \- | \- | `make pnr` |
 
 ## Known issues
 
@@ -301,10 +302,15 @@ reason where it is known.
   pool select, see the feedthrough item), `svr_ldec` failed clock tree
   synthesis because its RAM macro clocks arrive later than its flops' and
   the hold buffers on the write data could not be placed, `svr_hif` was
-  placed only, and `svr_msch`, `svr_mdc`, `svr_tier` and `svr_rpk` (92,000
-  to 183,000 cells at the layout sizes) were synthesized only, because a
-  flow run of that size takes more than an hour on these machines. Every
-  run used the RTL of commit 2a0ebce. The link splits toward `svr_qos` and
+  placed only, and `svr_msch`, `svr_mdc` and `svr_rpk` (102,000 to 183,000
+  cells at the layout sizes) were synthesized only, because a flow run of
+  that size takes more than an hour on these machines. These runs used the
+  RTL of commit 2a0ebce. `svr_tier` (89,545 cells, most of them in its copy
+  engine's compressor and packer, which the line format sizes) was stopped
+  after 80 minutes in the repair after global routing. After clock tree
+  synthesis it fails setup on two feedthroughs (-275.2 ps) and hold on the
+  write data of its RAM macros (-225.2 ps at BC), whose clock arrives about
+  240 ps after that of the flops. The link splits toward `svr_qos` and
   `svr_csr` are checked at both ends only for the links between those two
   units. The flow repairs setup only to zero, and `svr_qos` and `svr_csr`
   were at +7.8 and +2.4 ps after global routing. The whole-design `make
@@ -378,12 +384,14 @@ reason where it is known.
   entries of 70 bits in flops.
 - Combinational paths from an input to an output of one unit remain in
   `svr_alloc` (the pool select of the register interface into the stack
-  count and lost outputs) and `svr_tier` (region hold, frame wait and force
-  into its busy output, append valid into the append acknowledge, allocator
-  frame valid and freed into the lap-failure output). The port budgets of
-  `syn/constraint.sdc` give the two links of such a path the whole period
-  less the uncertainty, so the path has no time left inside its unit and
-  fails setup there. `svr_lcmp`, `svr_mdc`, `svr_qos` and `svr_msch` have
+  count and lost outputs) and `svr_tier` (append valid into the append
+  acknowledge, allocator frame valid and freed into the lap-failure output).
+  The tiering unit's specification (section 3.2) gives the append
+  acknowledge as a function of flops, but the sweep's append, which it
+  withholds, waits for an arriving append in the same cycle. The port
+  budgets of `syn/constraint.sdc` give the two links of such a path the
+  whole period less the uncertainty, so the path has no time left inside
+  its unit and fails setup there. `svr_lcmp`, `svr_mdc`, `svr_qos` and `svr_msch` have
   none, and the two of `svr_csr` join block ports only.
 - The compressor's registered ready needs a skid register of the whole
   store entry (about 1,100 bits), because the copy engine reads the payload
