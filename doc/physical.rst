@@ -43,13 +43,13 @@ Variable                     Default  Use
                                       synthesis and global routing aims for
 ===========================  =======  =================================================
 
-Only ``svr_tier`` overrides a default in this release. It is laid out with
-``CORE_UTILIZATION=30``, given on the command line of ``syn/pnr.sh``,
-because with the default the detailed placement after its hold repair found
-no site for 21 hold buffers beside its RAM macros (section 5). The hold
-margin is a target of the repair and not a constraint, so the checks of
-section 4 still pass at zero slack. It is there because the repair works on estimated parasitics and
-the routed extraction comes out a few picoseconds worse.
+Only ``svr_tier`` overrides a default in this release. ``syn/pnr.sh`` lays
+it out with ``CORE_UTILIZATION=30`` unless the variable is given, because
+with the default the detailed placement after its hold repair found no site
+for 21 hold buffers beside its RAM macros (section 5). The hold margin is a
+target of the repair and not a constraint, so the checks of section 4 still
+pass at zero slack. It is there because the repair works on estimated
+parasitics and the routed extraction comes out a few picoseconds worse.
 
 2 Layout Sizes
 ==============

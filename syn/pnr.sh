@@ -26,10 +26,13 @@ run_unit() {
     echo "-f rtl/svr_common.f"
     printf -- '-f rtl/svr_%s.f\n' "${lists[@]}"
   } > "$work/$top.f"
+  # svr_tier needs room beside its RAM macros for the hold buffers
+  local util=${CORE_UTILIZATION:-40}
+  [[ "$unit" == tier && -z "${CORE_UTILIZATION:-}" ]] && util=30
   local start=$SECONDS
   rm -f "$work/$top.status"
-  SVR_LAYOUT=1 FLOW_WORK=$work NUM_CORES=$cores "$repo/syn/flow.sh" "$top" "$work/$top.f" \
-    "$base/6_report.log" > "$work/$top.log" 2>&1
+  SVR_LAYOUT=1 FLOW_WORK=$work NUM_CORES=$cores CORE_UTILIZATION=$util \
+    "$repo/syn/flow.sh" "$top" "$work/$top.f" "$base/6_report.log" > "$work/$top.log" 2>&1
   echo "$? $(( SECONDS - start ))" > "$work/$top.status"
 }
 
