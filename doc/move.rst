@@ -361,28 +361,28 @@ scheduler entries of all copy reads of the page.
 =================================  =======  =======  ======  ================================
 Move                               Latency  Entries  Cycles  Target
 =================================  =======  =======  ======  ================================
-demotion, 64 lines of class 2      20 / 2   64       129     ``make test-move_rate``
-promotion, random classes          4 / 8             121     ``make test-move_rate``
-repack, 64 lines of class 1        80       64       317     ``make test-move_rpk_rate``
+demotion, 64 lines of class 2      20 / 2   64       130     ``make test-move_rate``
+promotion, random classes          4 / 8             115     ``make test-move_rate``
+repack, 64 lines of class 1        80       64       322     ``make test-move_rpk_rate``
 repack, 64 lines of class 2        80       64       325     ``make test-move_rpk_rate``
-repack, 64 lines of class 3        80       80       392     ``make test-move_rpk_rate``
-repack, 64 lines of class 5        80       96       401     ``make test-move_rpk_rate``
-repack, 64 lines of class 1        200      64       683     ``make test-move_rpk_rate``
-repack, 64 lines of class 2        200      64       683     ``make test-move_rpk_rate``
-repack, 64 lines of class 3        200      80       869     ``make test-move_rpk_rate``
-repack, 64 lines of class 5        200      96       879     ``make test-move_rpk_rate``
-demotion, 64 lines of class 1      80       64       318     ``make test-move_tier_rate``
-demotion, 64 lines of class 2      80       64       319     ``make test-move_tier_rate``
-demotion, 64 lines of class 5      80       64       322     ``make test-move_tier_rate``
-promotion, 64 lines of class 1     80       64       314     ``make test-move_tier_rate``
-promotion, 64 lines of class 2     80       64       315     ``make test-move_tier_rate``
-promotion, 64 lines of class 5     80       96       388     ``make test-move_tier_rate``
-demotion, 64 lines of class 1      200      64       679     ``make test-move_tier_rate``
-demotion, 64 lines of class 2      200      64       680     ``make test-move_tier_rate``
-demotion, 64 lines of class 5      200      64       682     ``make test-move_tier_rate``
-promotion, 64 lines of class 1     200      64       672     ``make test-move_tier_rate``
-promotion, 64 lines of class 2     200      64       674     ``make test-move_tier_rate``
-promotion, 64 lines of class 5     200      96       865     ``make test-move_tier_rate``
+repack, 64 lines of class 3        80       80       395     ``make test-move_rpk_rate``
+repack, 64 lines of class 5        80       96       403     ``make test-move_rpk_rate``
+repack, 64 lines of class 1        200      64       685     ``make test-move_rpk_rate``
+repack, 64 lines of class 2        200      64       685     ``make test-move_rpk_rate``
+repack, 64 lines of class 3        200      80       873     ``make test-move_rpk_rate``
+repack, 64 lines of class 5        200      96       882     ``make test-move_rpk_rate``
+demotion, 64 lines of class 1      80       64       322     ``make test-move_tier_rate``
+demotion, 64 lines of class 2      80       64       323     ``make test-move_tier_rate``
+demotion, 64 lines of class 5      80       64       324     ``make test-move_tier_rate``
+promotion, 64 lines of class 1     80       64       317     ``make test-move_tier_rate``
+promotion, 64 lines of class 2     80       64       316     ``make test-move_tier_rate``
+promotion, 64 lines of class 5     80       96       393     ``make test-move_tier_rate``
+demotion, 64 lines of class 1      200      64       676     ``make test-move_tier_rate``
+demotion, 64 lines of class 2      200      64       681     ``make test-move_tier_rate``
+demotion, 64 lines of class 5      200      64       686     ``make test-move_tier_rate``
+promotion, 64 lines of class 1     200      64       678     ``make test-move_tier_rate``
+promotion, 64 lines of class 2     200      64       676     ``make test-move_tier_rate``
+promotion, 64 lines of class 5     200      96       867     ``make test-move_tier_rate``
 =================================  =======  =======  ======  ================================
 
 The cycle bound of these tests is 60 + max(⌈*E* / *N*⌉ (*L* + 4),
@@ -406,11 +406,11 @@ following table gives the results.
 ================================================  =======  ============  ==========================
 Configuration                                     Latency  Longest wait  Target
 ================================================  =======  ============  ==========================
-two engines, 32 read entries and 32 slots each    80       3,127         20,000, met
-two engines, 32 read entries and 32 slots each    200      6,965         20,000, met
+two engines, 32 read entries and 32 slots each    80       3,161         20,000, met
+two engines, 32 read entries and 32 slots each    200      7,008         20,000, met
 ================================================  =======  ============  ==========================
 
-At 200 cycles of latency a repack of a class-3 page takes 869 cycles in
+At 200 cycles of latency a repack of a class-3 page takes 873 cycles in
 the unit testbench (section 1.10). Its 80 read entries take three round
 trips of the engine's 32 entries, the last line reaches the compressor
 about 200 cycles after its read, and the last destination write is answered

@@ -166,10 +166,10 @@ point that was hit is reported, so that its line can be removed.
 -----------
 
 ``make ci`` ran the coverage stage on every test of ``make test``, on
-their fixed seeds, on a clean clone of the design as released but for the
-last change of the unit test ``tier_sweep_rest``. 391 passed and two
-failed, each listed in ``dv/known_failures.txt`` (``tb_qos_isolation``,
-``tb_qos_isolation_bg``), and the data of those two is counted. The
+their fixed seeds, on a clean clone of the design as released. 400 passed
+and four failed, each listed in ``dv/known_failures.txt``
+(``tb_qos_isolation``, ``tb_qos_isolation_bg``, ``tb_fetchfail_forced``,
+``tb_fetchfail_promote``), and the data of those four is counted. The
 following table gives the figures. Verilator places no point on a
 continuous assignment, so the line and branch figures cover procedural code
 only. The top modules ``svr_imc``, ``svr_host_path`` and ``svr_tiering``
@@ -184,25 +184,17 @@ csr      445 / 447           99.6   113 / 118              95.8   0
 hif      1,004 / 1,006       99.8   351 / 352              99.7   226
 lcmp     115 / 115           100.0  24 / 24                100.0  9
 ldec     388 / 388           100.0  121 / 122              99.2   21
-mdc      1,504 / 1,511       99.5   460 / 462              99.6   196
-move     688 / 693           99.3   234 / 236              99.2   29
-msch     1,227 / 1,228       99.9   354 / 356              99.4   50
+mdc      1,519 / 1,524       99.7   464 / 466              99.6   196
+move     697 / 702           99.3   240 / 242              99.2   29
+msch     1,222 / 1,223       99.9   354 / 356              99.4   50
 qos      64 / 64             100.0  29 / 30                96.7   31
 rpk      202 / 203           99.5   95 / 96                99.0   55
-tier     550 / 552           99.6   211 / 212              99.5   35
-all      7,112 / 7,147       99.5   2,294 / 2,320          98.9   874
+tier     563 / 565           99.6   217 / 218              99.5   48
+all      7,144 / 7,177       99.5   2,310 / 2,336          98.9   887
 =======  ==================  =====  =====================  =====  ========
 
-Every unit is above 90% of its lines and branches. 146 of the 147 cover
-points were hit in that run. The last, ``c_rest_forced`` (a forced lap
-while the sweep rests), was hit by the coverage run of ``tier_sweep_rest``
-after that test was changed to drive it (``make coverage
-COV_TESTS=tier_sweep_rest``). The points ``c_age_fetch_err`` and ``c_rest_after_fetch_err`` were added
-after that run. They were hit by the coverage run of the tests that drive
-them (``make coverage COV_TESTS="mdc_tier_age_fetch_err
-tier_sweep_rest_fetch_err tier_sweep_rest mdc_tier_age"``), which also hit
-every other point of ``svr_tier_sweep_chk``. The table figures above are
-those of the full run.
+Every unit is above 90% of its lines and branches, and all 149 cover
+points were hit in that run.
 
 3 Features and Tests
 ====================

@@ -106,23 +106,23 @@ that measured it.
 | Reads of three partitions while a fourth streams slow writes: the writer's `PART_WQ` at 4, every write 80 cycles plus a 400-cycle bank conflict downstream, the readers reading a bypass region that the writer does not write (a read of a line whose write still waits returns that write, so it waits too) | 99.3% of their rate with it idle | at least 95% | `make test-tb_wq_share` |
 | The same with the writer's `PART_WQ` at its reset value of 48, where its own entries reach `MSCH_WQ.HIGH` and start drains | 89.6% | \- | `make test-tb_wq_share` with `+wq_share=48` on the test binary's command |
 | Last queued write issued on the memory port after the last BRESP, no host traffic after it, 22 patterns at full acceptance and at 200 cycles with READY high half the time | 156 cycles at the most | at most 1,500 (interface specification, section 3) | `make test-tb_port_write_drain` |
-| Isolation: worst 10,000-cycle window of 15 partitions against their minimum share, victims offering 108% of it, partition 0 streaming incompressible writes into a tiered region with its background bucket off | 101.7% to 107.4% of the minimum | at least 95% | `make test-tb_qos_isolation` |
-| Isolation: 99th-percentile read latency rise of those partitions | 22.5% to 55.5% (137 to 138 cycles idle, 169 to 213 streaming); 13 of 15 miss | at most 25% | `make test-tb_qos_isolation` |
+| Isolation: worst 10,000-cycle window of 15 partitions against their minimum share, victims offering 108% of it, partition 0 streaming incompressible writes into a tiered region with its background bucket off | 103.0% to 107.9% of the minimum | at least 95% | `make test-tb_qos_isolation` |
+| Isolation: 99th-percentile read latency rise of those partitions | 20.3% to 56.2% (137 to 138 cycles idle, 166 to 214 streaming); 12 of 15 miss | at most 25% | `make test-tb_qos_isolation` |
 | Isolation with the victims offering exactly their minimum share: worst window and latency rise | 99.4% to 100.0% of the minimum; 6.6% to 13.1% | at least 95%; at most 25% | `make test-tb_qos_isolation` |
-| Isolation with partition 0's background bucket at 128 lines per 1,024 cycles: worst window | 101.7% to 107.4% of the minimum | at least 95% | `make test-tb_qos_isolation_bg` |
-| The same: 99th-percentile read latency rise | 22.5% to 55.5% (169 to 213 cycles streaming); 13 of 15 miss | at most 25% | `make test-tb_qos_isolation_bg` |
+| Isolation with partition 0's background bucket at 128 lines per 1,024 cycles: worst window | 103.0% to 107.9% of the minimum | at least 95% | `make test-tb_qos_isolation_bg` |
+| The same: 99th-percentile read latency rise | 20.3% to 56.2% (166 to 214 cycles streaming); 12 of 15 miss | at most 25% | `make test-tb_qos_isolation_bg` |
 | Compressed-tier read over uncompressed-tier read, descriptor hit, one read at a time | +0 / +1 / +1 cycles maximum (one-beat, two-beat in a chunk, two-beat across chunks) | at most 8 | `make test-tb_tier_latency` |
 | The same under moderate load from a bypass region, mean over the uncompressed mean | +1.2 / -2.4 / +6.5 cycles (maxima +7.9 / +7.9 / +9.9 over that mean) | at most 8 | `make test-tb_tier_latency` |
-| Longest write in tiered mode | 18,309 cycles in `tb_tier_random_slow` (seed 2; 17,464, 16,002 and 13,694 in seeds 1, 3 and 4), 16,761 in `tb_bound_repack_all`, 12,567 in `tb_repack_many_slow`, 5,079 in `tb_tier_repack_backlog`, 16,519 in `tb_stress_mix` (seeds 1 to 3), 7,204 in `tb_mix_random_slow`; `tb_tier_random` and `tb_gap_tier_mix` pass with every seed | at most 20,000 cycles | `make test-tb_tier_random_slow_s2` and the others named |
-| Repack waits, one 64-line repack of class 3 queued in each of 16 partitions, two repack engines | longest 3,127 cycles at 80 cycles downstream, 6,965 at 200 | at most 20,000 | `make test-move_rpk_backlog` |
+| Longest write in tiered mode | 18,473 cycles in `tb_tier_random_slow` (seed 2; 18,308, 16,036 and 13,694 in seeds 1, 3 and 4), 16,855 in `tb_bound_repack_all`, 13,664 in `tb_repack_many_slow`, 5,091 in `tb_tier_repack_backlog`, 15,486 in `tb_stress_mix` (seeds 1 to 3), 6,631 in `tb_mix_random_slow`; `tb_tier_random` and `tb_gap_tier_mix` pass with every seed | at most 20,000 cycles | `make test-tb_tier_random_slow_s2` and the others named |
+| Repack waits, one 64-line repack of class 3 queued in each of 16 partitions, two repack engines | longest 3,161 cycles at 80 cycles downstream, 7,008 at 200 | at most 20,000 | `make test-move_rpk_backlog` |
 | Hard partition at 100 lines per 1,024 cycles | 800 lines in 8 periods | within the rate | `make test-tb_qos_change` |
-| Background lines with a bucket of 40 lines per 1,024 cycles | 634 lines in 16,936 cycles while the bucket gained 661 | within the rate | `make test-tb_qos_bg` |
+| Background lines with a bucket of 40 lines per 1,024 cycles | 634 lines in 16,324 cycles while the bucket gained 637 | within the rate | `make test-tb_qos_bg` |
 | `CNT_p_BG_LINES` against the model's charge | 632 lines counted, 632 charged | equal | `make test-tb_bg_count` |
 | Descriptor updates: one page, 8 pages, 512 random pages, 32 pages of one bank | 1.000, 1.000, 1.000, 0.702 per cycle | 1 per cycle | `make test-mdc_update_rate` |
 | AR to dispatch in the host port; line return to RVALID | 8 cycles; 2 cycles | \- | `make test-hif_perf` |
-| Page demotion, promotion in the copy engine alone, short latencies | 129 and 121 cycles | \- | `make test-move_rate` |
-| Repack in the copy engine alone, 64 lines of class 1, 2, 3, 5 | 317, 325, 392 and 401 cycles at 80 cycles downstream; 683, 683, 869 and 879 at 200 | \- | `make test-move_rpk_rate` |
-| Demotion (class 1, 2, 5) and promotion (class 1, 2, 5) in the copy engine alone | 318, 319, 322 and 314, 315, 388 cycles at 80 cycles downstream; 679, 680, 682 and 672, 674, 865 at 200 | \- | `make test-move_tier_rate` |
+| Page demotion, promotion in the copy engine alone, short latencies | 130 and 115 cycles | \- | `make test-move_rate` |
+| Repack in the copy engine alone, 64 lines of class 1, 2, 3, 5 | 322, 325, 395 and 403 cycles at 80 cycles downstream; 685, 685, 873 and 882 at 200 | \- | `make test-move_rpk_rate` |
+| Demotion (class 1, 2, 5) and promotion (class 1, 2, 5) in the copy engine alone | 322, 323, 324 and 317, 316, 393 cycles at 80 cycles downstream; 676, 681, 686 and 678, 676, 867 at 200 | \- | `make test-move_tier_rate` |
 | Page-move message model, posted destination writes included | 6,080,216 states in 293 s, passes; copies without the DR-2 fix or without the wait for posted writes fail | \- | `make model` |
 | Descriptor pipeline model | 1,636,541 states in 149 s, passes; copy without the drain guard fails | \- | `make model` |
 | Hazard ordering of the host port | proved unbounded (abc pdr) at 2 read and 2 write trackers, in 552 s of process time; planted faults fail | \- | `make formal` (in `make ci`) |
@@ -130,8 +130,8 @@ that measured it.
 | Regulator minimum grant through the descriptor cache's issue stage | proved unbounded (abc pdr): a waiting in-share partition is granted within NumPart dispatch slots and its operation issued within 3·NumPart issue slots other than replays; each bound less one and both planted faults fail | \- | `make formal` (in `make ci`) |
 | Resting sweep of the tiering unit, 2 partitions and rings of up to 2 entries, look-ups answered EngFetchErr, EngStale or EngDemote within 3 cycles, no wake, force or hold | at rest within 40 cycles of the first cycle of its lap (abc bmc3 to depth 48, which reaches every run of this environment by the argument of the formal proofs document, section 5.4); a resting sweep stays at rest, reads idle and looks nothing up, and a failed look-up's entry is appended again within 4 cycles (abc pdr, unbounded); each bound less one and the planted fault fail; 34 s with one task at a time | \- | `make formal-tier` (also in `make formal`) |
 | The same rest bound at 16 partitions, 1,000 random episodes within those assumptions | longest lap to rest 147 cycles against a bound of 264, not proved at this size | \- | `make test-sweep_rest_sva` |
-| Mutants | 56 rows: 52 killed, 2 proved equivalent by eqy (M41, M61), 2 waived as equivalent by reasoning (M17, M66), none survived; 5 rows left the table when their lines were rewritten (M42, M46, M49, M50, M51) | survivors tested or proved, at most 2 waived | `make mutants` |
-| Coverage of every test, procedural code | 99.5% of lines, 98.9% of branches, every unit above 90%; 147 of 147 cover points hit (146 in the `make ci` run, `c_rest_forced` in the coverage run of `tier_sweep_rest` after its last change) | 90% of lines and branches in every unit, every cover point | `make coverage` (in `make ci`) |
+| Mutants | 55 rows: 51 killed, 2 proved equivalent by eqy (M41, M61), 2 waived as equivalent by reasoning (M17, M66), none survived; 6 rows left the table when their lines were rewritten (M42, M44, M46, M49, M50, M51) | survivors tested or proved, at most 2 waived | `make mutants` |
+| Coverage of every test, procedural code | 99.5% of lines, 98.9% of branches, every unit above 90%; 149 of 149 cover points hit | 90% of lines and branches in every unit, every cover point | `make coverage` (in `make ci`) |
 
 `make synth` synthesizes the whole design with the flow's Yosys and times
 the netlist at the slow corner before placement, with ideal clocks and
@@ -246,7 +246,7 @@ reason where it is known.
 - The completion bound of 20,000 cycles holds in every run of the CI lists,
   but with little margin at 200 cycles downstream and every memory-port
   READY high half the time: `tb_tier_random_slow` with data seed 2 has a
-  write open for 18,309 cycles, and with the RTL before the registered
+  write open for 18,473 cycles, and with the RTL before the registered
   readies of the scheduler and the compressor the same run missed the
   bound at 20,133. In traced runs of this test the late writes were first writes
   parked for a frame behind up to 57 older waiters, with frames supplied by
@@ -261,19 +261,19 @@ reason where it is known.
 - The isolation target is missed on latency after two attempts, while
   every share holds. With partition 0 streaming incompressible writes into
   a tiered region and the victims offering 108% of their share, every one
-  of the 15 partitions keeps at least 101.7% of its minimum share in every
-  10,000-cycle window, but the 99th-percentile read latency of 13 of them
-  rises by more than 25% (22.5% to 55.5%, 137 to 138 cycles idle, 169 to
-  213 streaming), with partition 0's background bucket off
+  of the 15 partitions keeps at least 103.0% of its minimum share in every
+  10,000-cycle window, but the 99th-percentile read latency of 12 of them
+  rises by more than 25% (20.3% to 56.2%, 137 to 138 cycles idle, 166 to
+  214 streaming), with partition 0's background bucket off
   (`make test-tb_qos_isolation`) and at 128 lines per 1,024 cycles
   (`make test-tb_qos_isolation_bg`) alike. The figures grew with each step
   that made the copy engines faster (21.0% to 48.9% with 8 read entries
   per engine, 20.3% to 39.1% with one repack engine). The stage that grows
   is host AR to memory AR (dispatch, descriptor cache and scheduler queue,
-  p99 27 idle against 91 streaming), while downstream (p99 104) stays put.
+  p99 27 idle against 89 streaming), while downstream (p99 104) stays put.
   With the victims offering exactly their minimum share, every partition
-  gets at least 99.4% and its p99 rises 6.6% to 13.1% (14.6% with the
-  bucket set), within the target. Both tests are listed in
+  gets at least 99.4% and its p99 rises 6.6% to 13.1%, with the bucket
+  set or not, within the target. Both tests are listed in
   `dv/known_failures.txt`.
 - A forced lap stops once its parked first write has taken a frame. With
   four class-2 pages in the ring, the lap looks up three of them and
@@ -481,14 +481,12 @@ reason where it is known.
   host-write errors, region changes and the lap rule
   (`doc/protocol_models.rst`).
 - `make ci` on a clean clone with an empty HOME and `CI=true` (`.ci/run`)
-  took 42 minutes 30 seconds on this 8-core machine while layout runs
-  shared it (lint 0:33, coverage 30:50, elab 1:18, formal 15:44 and model
-  9:24 beside it, mutants 11:06), about 215 minutes of processor time. It
-  gave 391 passed, 0 failed and 2 known failures, 99.5% of lines and 98.9%
-  of branches, and 56 mutants killed, proved or waived, and it failed on
-  one cover point never hit (`c_rest_forced`). That run was of this tree
-  before the last change of the unit test `tier_sweep_rest`, which now
-  drives a forced lap while the sweep rests. Its coverage run alone hits
-  the point (`make coverage COV_TESTS=tier_sweep_rest`); the full `make ci`
-  was not run again on the final tree. A 2-core machine was not measured;
-  from the processor time it should take about 110 minutes.
+  took 35 minutes 14 seconds on this 8-core machine while layout runs
+  shared it (lint 0:33, coverage 24:01, elab 1:06, formal 16:57 and model
+  6:41 beside it, mutants 9:54), about 203 minutes of processor time. It
+  gave 400 passed, 0 failed and 4 known failures, 99.5% of lines and 98.9%
+  of branches, 149 of 149 cover points, and 55 mutants killed, proved or
+  waived. That run was of this tree before its last changes, which touch
+  documents, the mutant table (row M44 removed, its line having been
+  rewritten) and `syn/pnr.sh` only. A 2-core machine was not measured;
+  from the processor time it should take about 100 minutes.
