@@ -66,21 +66,24 @@ module svr_copy_rd
   // A line is registered before it is taken, because its data is written to
   // the line buffer RAM, and an input straight into a RAM pin cannot meet
   // hold against the later clock of the macros.
+  logic     rd_take;
   logic     rd_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the engine is matched before the register
   svr_crd_t rd_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  assign rd_take = ldec_eng_rd_valid_i && (ldec_eng_rd_i.eng == EngW'(Eng));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_valid_q <= 1'b0;
     end else begin
-      rd_valid_q <= ldec_eng_rd_valid_i && (ldec_eng_rd_i.eng == EngW'(Eng));
+      rd_valid_q <= rd_take;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (ldec_eng_rd_valid_i && (ldec_eng_rd_i.eng == EngW'(Eng))) begin
+    if (rd_take) begin
       rd_q <= ldec_eng_rd_i;
     end
   end

@@ -324,19 +324,22 @@ module svr_tier_ring
   // A fill answer is registered before it is taken, because its data is
   // written to the head buffer RAMs, and an input straight into a RAM pin
   // cannot meet hold against the later clock of the macros.
+  logic rd_take;
   logic rd_valid_q;
   svr_drd_t rd_q;
+
+  assign rd_take = msch_rd_valid_i && msch_rd_i.tag.src == SrcRing;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_valid_q <= 1'b0;
     end else begin
-      rd_valid_q <= msch_rd_valid_i && msch_rd_i.tag.src == SrcRing;
+      rd_valid_q <= rd_take;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (msch_rd_valid_i && msch_rd_i.tag.src == SrcRing) begin
+    if (rd_take) begin
       rd_q <= msch_rd_i;
     end
   end
