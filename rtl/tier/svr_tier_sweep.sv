@@ -553,10 +553,12 @@ module svr_tier_sweep
         water_moved_q[p] <= 1'b0;
         rest_q[p]        <= 1'b0;
       end else begin
-        if (alloc_used_frames_i[p] > FrameCntW'(csr_part_i[p].frame_high)) begin
-          above_q[p] <= 1'b1;
-        end else if (alloc_used_frames_i[p] <= FrameCntW'(csr_part_i[p].frame_low)) begin
+        // At or below the low watermark the sweep has no frame to free, also
+        // where software set the low watermark above the high one
+        if (alloc_used_frames_i[p] <= FrameCntW'(csr_part_i[p].frame_low)) begin
           above_q[p] <= 1'b0;
+        end else if (alloc_used_frames_i[p] > FrameCntW'(csr_part_i[p].frame_high)) begin
+          above_q[p] <= 1'b1;
         end
 
         // A growth frame free for p ends the shortage: the parked writes
