@@ -34,6 +34,12 @@ sed -E "${args[@]}" rtl/common/svr_pkg.sv > "$out/pkg/svr_pkg.sv"
 plant_fault keep rtl/tier/svr_tier_sweep.sv \
   's/^(\s*assign kept_now\s*=\s*rsp_fire && )(mdc_eng_rsp_i\.status == EngKeep)( && part_q)/\1(\2 || mdc_eng_rsp_i.status == EngFetchErr)\3/'
 
+# low: the set above frame_high takes priority over the clear at or below
+# frame_low again, written as a clear that also needs frames at or below
+# frame_high
+plant_fault low rtl/tier/svr_tier_sweep.sv \
+  "s/^(\s*if \()(alloc_used_frames_i\[p\] <= FrameCntW'\(csr_part_i\[p\]\.frame_)low(\))\) begin$/\1\2low\3 \&\& \2high\3) begin/"
+
 # The sby file names the build folder of the default run
 sby_file="$out/svr_tier_sweep.sby"
 sed -e "s#build/formal/tier/#$out/#g" formal/tier/svr_tier_sweep.sby > "$sby_file"
@@ -41,7 +47,7 @@ sed -e "s#build/formal/tier/#$out/#g" formal/tier/svr_tier_sweep.sby > "$sby_fil
 # ============================================================================
 # Proof tasks and simulation form
 # ============================================================================
-tasks=(bmc prove tight_rest tight_err fault_keep cover)
+tasks=(bmc prove tight_rest tight_err fault_keep fault_low cover)
 run_tasks "$sby_file" "${tasks[@]}"
 
 # The concurrent form on the same sweep at the proof size, with random
@@ -54,7 +60,7 @@ sim_check tb_sweep_rest_sva sweep_rest_sva \
 # Results
 # ============================================================================
 # The bounded task must pass as the proof and cover tasks do
-task_results prove cover tight_rest tight_err fault_keep
+task_results prove cover tight_rest tight_err fault_keep fault_low
 wait "${task_pid[bmc]}" || true
 bmc_seconds=$(sed -nE 's/.*summary: Elapsed clock time .*\(([0-9]+)\).*/\1/p' "$out/bmc.log")
 bmc_result=$(awk '{print $1; exit}' "$out/bmc/status" 2>/dev/null || echo ERROR)
@@ -64,5 +70,6 @@ printf '%-13s %-8s %-8s %8s\n' bmc PASS "$bmc_result" "${bmc_seconds:--}"
 expect_rule tight_rest a_rest_bound
 expect_rule tight_err a_err_append
 expect_rule fault_keep a_rest_bound
+expect_rule fault_low a_low_idle
 sim_report
 formal_done

@@ -7,7 +7,8 @@ bmc         bmc3   rtl   base
 prove       pdr    rtl
 tight_rest  bmc3   rtl
 tight_err   bmc3   rtl
-fault_keep  bmc3   faulty base
+fault_keep  bmc3   faulty keep base
+fault_low   bmc3   faulty low  base
 cover       smtbmc rtl   base
 
 [options]
@@ -38,6 +39,7 @@ prep -top svr_tier_sweep_fv
 build/formal/tier/pkg/svr_pkg.sv
 rtl/tier/svr_tier_pkg.sv
 rtl: rtl/tier/svr_tier_sweep.sv
-faulty: build/formal/tier/fault/keep/svr_tier_sweep.sv
+keep: build/formal/tier/fault/keep/svr_tier_sweep.sv
+low: build/formal/tier/fault/low/svr_tier_sweep.sv
 formal/tier/svr_tier_sweep_prop.sv
 formal/tier/svr_tier_sweep_fv.sv

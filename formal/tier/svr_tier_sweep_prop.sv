@@ -189,11 +189,8 @@ module svr_tier_sweep_prop
   // No wake, no forcing, no held region and full buckets. A look-up is
   // accepted and answered within LookWait cycles of its offer, with EngFetchErr,
   // EngStale or EngDemote, and a demotion never commits. The ring hands out
-  // an entry in the cycle after its pop.
-  //
-  // The low watermark must not exceed the high one. A partition with frames
-  // above its high watermark and at or below its low one has no room, so it
-  // is never popped and its lap never ends.
+  // an entry in the cycle after its pop. The watermarks are free, so the low
+  // one can be set above the high one.
   logic env_start;
   logic env_quiet;
   logic env_config;
@@ -213,7 +210,7 @@ module svr_tier_sweep_prop
       env_config = env_config && alloc_used_frames_i[p] == used_q[p] &&
                    alloc_held_frames_i[p] == used_q[p] &&
                    FrameCntW'(csr_part_i[p].frame_high) == high_q[p] &&
-                   FrameCntW'(csr_part_i[p].frame_low) == low_q[p] && low_q[p] <= high_q[p];
+                   FrameCntW'(csr_part_i[p].frame_low) == low_q[p];
       env_ring = env_ring && ring_count_i[p] == count_q[p] &&
                  ring_pop_ready_i[p] == (count_q[p] != '0);
     end
@@ -259,11 +256,15 @@ module svr_tier_sweep_prop
   logic [NumPart-1:0][RestW-1:0] rest_wait_q;
   logic [NumPart-1:0] settled;
   logic [NumPart-1:0] look_here;
+  logic [NumPart-1:0] at_low;
+  logic [NumPart-1:0] between;
 
   always_comb begin
     for (int unsigned p = 0; p < NumPart; p++) begin
       settled[p]   = rest_q[p] && sweep_idle_o[p];
       look_here[p] = ring_pop_sel_o[p] || (age_valid_o && age_op_o.part == PartW'(p));
+      at_low[p]    = used_q[p] <= low_q[p];
+      between[p]   = at_low[p] && used_q[p] > high_q[p];
     end
   end
 
@@ -356,6 +357,11 @@ module svr_tier_sweep_prop
     a_rest_no_look :
     assert property (@(posedge clk_i) !rst_ni || !rest_q[p] || !look_here[p]);
 
+    // At or below its low watermark a partition reads idle and is neither
+    // popped nor looked up, also with the low watermark above the high one
+    a_low_idle :
+    assert property (@(posedge clk_i) !rst_ni || !at_low[p] || (sweep_idle_o[p] && !look_here[p]));
+
     if (RestCheck) begin : g_bound
       // At rest and idle at the latest RestMax cycles after a lap starts
       a_rest_bound :
@@ -364,6 +370,15 @@ module svr_tier_sweep_prop
 
     c_rest_err_back :
     cover property (@(posedge clk_i) rst_ni && settled[p] && err_seen_q[p] && back_seen_q[p]);
+
+    // Low watermark above the high one: frames between the two with entries
+    // in the ring, and frames above both swept to rest
+    c_low_between :
+    cover property (@(posedge clk_i) rst_ni && between[p] && count_q[p] != '0 && sweep_idle_o[p]);
+
+    c_low_above_rest :
+    cover property (@(posedge clk_i) rst_ni && settled[p] && low_q[p] > high_q[p] &&
+                    back_seen_q[p]);
   end
 
   // The entry of a failed look-up is back in the ring at the latest ErrMax
@@ -390,6 +405,10 @@ module svr_tier_sweep_prop
 
     a_rest_no_look_sva :
     assert property (@(posedge clk_i) disable iff (!rst_ni) rest_q[p] |-> !look_here[p]);
+
+    a_low_idle_sva :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        at_low[p] |-> sweep_idle_o[p] && !look_here[p]);
 
     a_rest_bound_sva :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -198,8 +198,12 @@ module tb_sweep_rest_sva
   int unsigned gave_back = 0;
   int unsigned rests = 0;
   int unsigned rests_after_err = 0;
+  int unsigned rests_low_above = 0;
+  int unsigned idle_between = 0;
   bit [NumPart-1:0] err_part;
   bit [NumPart-1:0] above;
+  bit [NumPart-1:0] low_above;
+  bit [NumPart-1:0] between;
 
   function automatic int rnd(int lo, int hi);
     return lo + int'($urandom % (hi - lo + 1));
@@ -309,8 +313,9 @@ module tb_sweep_rest_sva
   // Episodes
   // ==========================================================================
   // Each episode resets the sweep with new watermarks, frame counts, rings
-  // and regions, and ends when every partition above its high watermark
-  // must have come to rest.
+  // and regions, and ends when every partition above both watermarks must
+  // have come to rest. Any pair of watermarks is drawn, so the low one is
+  // above the high one in about half the partitions.
   task automatic start_episode();
     @(negedge clk);
     rst_n = 1'b0;
@@ -330,14 +335,16 @@ module tb_sweep_rest_sva
     end
     for (int p = 0; p < NumPart; p++) begin
       int unsigned high = rnd(0, FrameMax - 1);
-      int unsigned low = rnd(0, high);
+      int unsigned low = rnd(0, FrameMax);
       int unsigned used = rnd(0, 4) == 0 ? rnd(0, high) : rnd(high + 1, FrameMax);
       csr_part[p] = '0;
       csr_part[p].frame_high = MemFrameW'(high);
       csr_part[p].frame_low = MemFrameW'(low);
       csr_part[p].frame_quota = MemFrameW'(rnd(8, 64));
       used_frames[p] = FrameCntW'(used);
-      above[p] = used > high;
+      above[p] = used > high && used > low;
+      low_above[p] = low > high;
+      between[p] = used > high && used <= low;
       count[p] = rnd(0, RingMax);
       ring_count[p] = RingCntW'(count[p]);
     end
@@ -349,8 +356,10 @@ module tb_sweep_rest_sva
   task automatic end_episode();
     for (int p = 0; p < NumPart; p++) begin
       if (!sweep_idle[p] || (above[p] && !u_sweep.rest_q[p])) begin
-        $display("TEST FAILED: sweep_rest_sva: partition %0d not at rest %0d cycles after reset",
-                 p, EpisodeCycles);
+        $display(
+            "TEST FAILED: sweep_rest_sva: partition %0d not at rest %0d cycles after reset (frame_high %0d, frame_low %0d, %0d frames in use, %0d ring entries)",
+            p, EpisodeCycles, csr_part[p].frame_high, csr_part[p].frame_low, used_frames[p],
+            count[p]);
         $fatal(1);
       end
       if (above[p]) begin
@@ -358,6 +367,12 @@ module tb_sweep_rest_sva
         if (err_part[p]) begin
           rests_after_err++;
         end
+        if (low_above[p]) begin
+          rests_low_above++;
+        end
+      end
+      if (between[p] && count[p] != 0) begin
+        idle_between++;
       end
     end
   endtask
@@ -378,16 +393,26 @@ module tb_sweep_rest_sva
       repeat (EpisodeCycles) @(posedge clk);
       end_episode();
     end
-    // the bounds and the failed-fetch path are exercised, not only met
+    // the bounds, the failed-fetch path and both cases of a low watermark
+    // above the high one are exercised, not only met
     if (rests_after_err == 0 || gave_back == 0 || err_wait_max == 0) begin
       $display(
           "TEST FAILED: sweep_rest_sva: %0d rests after a failed fetch, %0d demotions given back, longest append wait %0d",
           rests_after_err, gave_back, err_wait_max);
       $fatal(1);
     end
+    if (rests_low_above == 0 || idle_between == 0) begin
+      $display(
+          "TEST FAILED: sweep_rest_sva: low watermark above the high one: %0d rests, %0d idle partitions between the two",
+          rests_low_above, idle_between);
+      $fatal(1);
+    end
     $display(
         "MEASURE sweep_rest_sva: %0d episodes at %0d partitions, %0d rests (%0d after a failed fetch), %0d failed fetches, %0d demotions given back",
         episodes, NumPart, rests, rests_after_err, fetch_errs, gave_back);
+    $display(
+        "MEASURE sweep_rest_sva: low watermark above the high one: %0d rests above both, %0d idle partitions between the two with a ring entry",
+        rests_low_above, idle_between);
     $display(
         "MEASURE sweep_rest_sva: longest lap to rest %0d cycles (bound %0d), longest wait of a failed entry %0d cycles (bound %0d)",
         rest_wait_max, RestMax, err_wait_max, 2 * AppendWait);
