@@ -491,14 +491,16 @@ module tb_tier;
   // ==========================================================================
   // Watermark reference: the sweep of p runs only while needed
   // ==========================================================================
+  // At or below the low watermark p is never needed, also where the low
+  // watermark is set above the high one
   bit need_ref[NumPart];
   longint unsigned need_seen[NumPart];
   bit forced_seen[NumPart];
 
   always @(posedge clk) begin
     for (int p = 0; p < NumPart; p++) begin
-      if (used[p] > int'(csr_part[p].frame_high)) need_ref[p] = 1'b1;
-      else if (used[p] <= int'(csr_part[p].frame_low)) need_ref[p] = 1'b0;
+      if (used[p] <= int'(csr_part[p].frame_low)) need_ref[p] = 1'b0;
+      else if (used[p] > int'(csr_part[p].frame_high)) need_ref[p] = 1'b1;
       if (need_ref[p]) need_seen[p] = cycle;
     end
   end

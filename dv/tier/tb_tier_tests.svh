@@ -2020,6 +2020,59 @@ task automatic t_sweep_rest_fetch_err();
 endtask
 
 // ==========================================================================
+// Low watermark above the high one
+// ==========================================================================
+// Frames between the two watermarks are at or below the low one, so the
+// sweep never runs for them. Frames above both are freed down to exactly the
+// low watermark, and a lower low watermark starts the sweep again.
+function automatic int count_commits(input int p);
+  int n = 0;
+  foreach (dones_seen[i])
+  if (dones_seen[i].pg.part == p && dones_seen[i].status == MvCommitted) n++;
+  return n;
+endfunction
+
+task automatic t_sweep_low_above_high();
+  localparam int P = 6;
+  localparam int R = 1;
+
+  // five compressible pages between high 2 and low 7
+  set_marks(P, 2, 7);
+  for (int i = 0; i < 5; i++) add_page(P, R, 700 + i, 0, 1);
+  wait_apps();
+  check_rest(P, "frames between the watermarks");
+  if (ages[P] != 0 || count_cmds(P, -1) != 0)
+    fail($sformatf("%0d look-ups and %0d commands between the watermarks", ages[P],
+                   count_cmds(P, -1)));
+  if (used[P] != 5) fail($sformatf("%0d frames between the watermarks, expected 5", used[P]));
+  if (int'(dut.u_ring.count_o[P]) != 5)
+    fail($sformatf("ring %0d holds %0d entries, expected 5", P, dut.u_ring.count_o[P]));
+
+  // four more pages, freed back to the low watermark while frees still lag
+  free_lag = 300;
+  for (int i = 5; i < 9; i++) add_page(P, R, 700 + i, 0, 1);
+  wait_apps();
+  step(10);
+  wait_sweep_rest(P, "sweep above the low watermark");
+  if (used[P] != 7) fail($sformatf("sweep stopped at %0d frames, expected 7", used[P]));
+  if (count_commits(P) != 2)
+    fail($sformatf("%0d demotions above the low watermark committed, expected 2",
+                   count_commits(P)));
+  check_rest(P, "at the low watermark");
+  if (used[P] != 7) fail($sformatf("%0d frames at rest, expected 7", used[P]));
+
+  // a lower low watermark wakes the sweep, which frees down to it
+  csr_part[P].frame_low = 24'd4;
+  check_wake(P, "low watermark lowered");
+  wait_sweep_rest(P, "sweep to the lowered watermark");
+  if (used[P] != 4) fail($sformatf("sweep stopped at %0d frames, expected 4", used[P]));
+  check_rest(P, "at the lowered watermark");
+
+  free_lag = 0;
+  drain();
+endtask
+
+// ==========================================================================
 // Test processes
 // ==========================================================================
 // Every test runs from a process of its own, because Verilator inlines the
@@ -2070,3 +2123,4 @@ end
 `SVR_TIER_TEST("tier_clear_low",       t_clear_low())
 `SVR_TIER_TEST("tier_sweep_rest",      t_sweep_rest())
 `SVR_TIER_TEST("tier_sweep_rest_fetch_err", t_sweep_rest_fetch_err())
+`SVR_TIER_TEST("tier_sweep_low_above_high", t_sweep_low_above_high())
