@@ -310,12 +310,14 @@ that engine 0 wins every engine slot that follows one (``a_eng_turn`` or
 
 ``make formal-tier`` proves on ``svr_tier_sweep`` alone that an undisturbed
 unforced sweep comes to rest within a fixed number of cycles, stays at rest,
-and appends the entry of a failed look-up again (interface specification,
-section 12.6). The rest rule depends on what the sweep counts as a kept or
-freed page, so the environment answers look-ups only with the outcomes that
-keep and free nothing. The property module ``svr_tier_sweep_prop`` holds the
-assumptions and the properties, and the harness ``svr_tier_sweep_fv`` connects
-it to the sweep. The same module runs in Verilator as concurrent SVA, at the
+never runs for a partition at or below its low watermark, and appends the
+entry of a failed look-up again (interface specification, section 12.6).
+The watermarks take every setting that the registers accept, including a
+low watermark above the high one. The rest rule depends on what the sweep
+counts as a kept or freed page, so the environment answers look-ups only
+with the outcomes that keep and free nothing. The property module
+``svr_tier_sweep_prop`` holds the assumptions and the properties, and the
+harness ``svr_tier_sweep_fv`` connects it to the sweep. The same module runs in Verilator as concurrent SVA, at the
 proof size and at full size.
 
 5.1 Proof size
@@ -368,8 +370,8 @@ Assumption           Rule
                      background bucket ready, and no engine report of a short bucket,
                      an early free or a cancelled demotion.
 ``u_config``         Frames in use, held frames and both watermarks keep their values
-                     of reset, held frames equal frames in use, and ``frame_low`` is at
-                     most ``frame_high``.
+                     of reset, and held frames equal frames in use. The watermarks are
+                     otherwise free, so ``frame_low`` can be above ``frame_high``.
 ``u_ring``           The ring count follows the sweep, pop ready is set exactly while
                      the ring is not empty, the entry arrives in the cycle after its
                      pop, and an append is taken within ``AppendWait`` cycles.
@@ -385,8 +387,10 @@ The region table, the allocator's free and frame-valid pulses, the parking
 pulses, the ring entry contents and the descriptor carried by each answer
 are free.
 Under these assumptions no lap frees a frame, keeps a page or sees a change,
-so every partition above its high watermark starts one unforced lap after
-reset and must rest at its end.
+so every partition above both watermarks starts one unforced lap after
+reset and must rest at its end. A partition at or below its low watermark
+never starts one. With ``frame_low`` above ``frame_high`` that includes
+frames in use between the two.
 
 5.3 Properties
 --------------
@@ -402,6 +406,8 @@ Property              Rule
 ``a_rest_idle``       A partition whose rest flag is set reads idle.
 ``a_rest_no_look``    A partition whose rest flag is set is neither popped nor offered
                       as a look-up.
+``a_low_idle``        A partition with frames in use at or below ``frame_low`` reads
+                      idle and is neither popped nor offered as a look-up.
 ``a_rest_bound``      A partition is at rest at most N cycles after the first cycle of
                       its first unforced lap.
 ``a_err_append``      The entry of a look-up answered EngFetchErr is appended again,
@@ -423,32 +429,43 @@ The ``a_err_append`` check matches the appended entry by its value. The
 cover task reaches an entry of a failed look-up appended again
 (``c_err_append``), each partition at rest after a lap with a failed
 look-up and a demotion given back (``c_rest_err_back``), and both
-partitions in that state at once (``c_rest_all``).
+partitions in that state at once (``c_rest_all``). With ``frame_low``
+above ``frame_high`` it also reaches a partition with frames in use
+between the two and entries in its ring that reads idle
+(``c_low_between``), and a partition with frames above both that rests
+after a demotion given back (``c_low_above_rest``).
 
 5.4 Results
 -----------
 
 ``make formal-tier`` runs the tasks below and the simulation form at the
-proof size, and fails unless every result matches. The planted fault
-(``fault_keep``) is applied by ``sed`` to a copy of the sweep in the build
-folder and counts a look-up answered EngFetchErr as a kept page again. A
-task that is expected to fail passes only when it fails on its own property.
-The following table gives the results of one run of ``make formal-tier``
-with ``FORMAL_JOBS=1``, which took 34 seconds of wall-clock time on the
-shared machine.
+proof size, and fails unless every result matches. The planted faults are
+applied by ``sed`` to copies of the sweep in the build folder.
+``fault_keep`` counts a look-up answered EngFetchErr as a kept page again.
+``fault_low`` gives the set of the watermark flag above ``frame_high``
+priority over its clear at or below ``frame_low`` again. A task that is
+expected to fail passes only when it fails on its own property. The
+following table gives the results of one run of ``make formal-tier`` with
+``FORMAL_JOBS=1``, which took 64 seconds of wall-clock time on the loaded
+machine.
 
 ==============  ============  =====  ========  =======  ======================================
 Task            Engine        Depth  Expected  Seconds  Content
 ==============  ============  =====  ========  =======  ======================================
-``bmc``         abc bmc3      48     PASS      6        ``a_rest_bound`` with every other
+``bmc``         abc bmc3      48     PASS      12       ``a_rest_bound`` with every other
                                                         property
-``prove``       abc pdr       none   PASS      1        ``a_rest_stay``, ``a_rest_idle``,
-                                                        ``a_rest_no_look``, ``a_err_append``
-``tight_rest``  abc bmc3      48     FAIL      6        rest bound 39, fails at step 44
-``tight_err``   abc bmc3      48     FAIL      1        append bound 3, fails at step 20
-``fault_keep``  abc bmc3      48     FAIL      3        planted fault, ``a_rest_bound`` fails
+``prove``       abc pdr       none   PASS      4        ``a_rest_stay``, ``a_rest_idle``,
+                                                        ``a_rest_no_look``, ``a_low_idle``,
+                                                        ``a_err_append``
+``tight_rest``  abc bmc3      48     FAIL      9        rest bound 39, fails at step 44
+``tight_err``   abc bmc3      48     FAIL      3        append bound 3, fails at step 20
+``fault_keep``  abc bmc3      48     FAIL      7        planted fault, ``a_rest_bound`` fails
                                                         at step 45
-``cover``       smtbmc yices  40     PASS      6        ``c_err_append`` at step 11,
+``fault_low``   abc bmc3      48     FAIL      2        planted fault, ``a_low_idle`` fails
+                                                        at step 3
+``cover``       smtbmc yices  40     PASS      11       ``c_low_between`` at step 2,
+                                                        ``c_err_append`` at step 11,
+                                                        ``c_low_above_rest`` at step 13,
                                                         ``c_rest_err_back`` at step 19,
                                                         ``c_rest_all`` at step 31
 ==============  ============  =====  ========  =======  ======================================
@@ -457,25 +474,29 @@ Task            Engine        Depth  Expected  Seconds  Content
 every run for the following reason. The frames and watermarks keep their
 values of reset and no wake pulse comes, so the only unforced lap of a
 partition starts in step 4, and a missed bound shows by step 45. After the
-rest, ``a_rest_stay`` holds without a bound and no lap can start again. An
-``abc pdr`` run of ``a_rest_bound`` had not finished after 5 minutes of
-wall-clock time on the loaded machine and was stopped, so there is no
-unbounded result for it.
+rest, ``a_rest_stay`` holds without a bound and no lap can start again. A
+partition at or below its low watermark starts no lap at all, which
+``a_low_idle`` shows without a bound. An ``abc pdr`` run of
+``a_rest_bound`` had not finished after 5 minutes of wall-clock time on the
+loaded machine and was stopped, so there is no unbounded result for it.
 
 The simulation form runs random episodes that keep the assumptions. Each
-episode resets the sweep with random watermarks (``frame_low`` at most
-``frame_high``), frames in use and ring counts, answers every handshake at
-a random cycle within its wait, and after N + 40 cycles checks that every
-partition above its high watermark is at rest. The following table gives
-the runs with seed 1.
+episode resets the sweep with random watermarks, frames in use and ring
+counts, answers every handshake at a random cycle within its wait, and
+after N + 40 cycles checks that every partition reads idle and that every
+partition above both watermarks is at rest. The watermarks are drawn
+independently, so ``frame_low`` is above ``frame_high`` in about half the
+partitions, and the run fails unless some of those rest with frames above
+both and some stay idle with frames between the two and entries in their
+ring. The following table gives the runs with seed 1.
 
 ==============================  ==========  ========  =================  ================
 Run                             Partitions  Episodes  Longest lap to     Longest failed
                                                       rest (bound)       entry wait
                                                                          (bound)
 ==============================  ==========  ========  =================  ================
-``make formal-tier``            2           1,000     35 (40)            2 (4)
-``make test-sweep_rest_sva``    16          1,000     147 (264)          3 (4)
+``make formal-tier``            2           1,000     33 (40)            2 (4)
+``make test-sweep_rest_sva``    16          1,000     124 (264)          3 (4)
 ==============================  ==========  ========  =================  ================
 
 ``sweep_rest_sva`` is in the regular test list. At full size the bound is
@@ -495,11 +516,6 @@ The following are not proved.
   bound holds only in the runs of ``sweep_rest_sva``.
 - An entry appended twice. The append check matches the entry by value, so
   a duplicate entry in the ring could hide a lost one.
-- A low watermark above the high one. With that assumption dropped, the
-  bounded task fails at step 45 with ``frame_high`` 1, ``frame_low`` 7 and
-  7 frames in use. The partition is then above its high watermark with no
-  room, so it is never popped, its lap never ends and it never reads idle.
-  The known issues of the README give the case.
 
 6 Runs and Tools
 ================
@@ -535,5 +551,5 @@ In the ``make ci`` run of the verification plan, ``prove`` took 552 seconds
 of processor time and 39 minutes of wall-clock time on the loaded machine.
 It is the longest task of the stage, which is not on the critical path of
 ``make ci`` because the coverage stage runs beside it. That run came before
-the resting sweep proof, which took 34 seconds in ``make formal-tier`` with
+the resting sweep proof, which took 64 seconds in ``make formal-tier`` with
 one task at a time (section 5.4).
