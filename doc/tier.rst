@@ -206,11 +206,16 @@ back is logged, but its entries come back as the DRAM content.
 4.1 Watermarks
 --------------
 
-The sweep of p is wanted while ``alloc_used_frames_i[p]`` is above
+The sweep of p is wanted once ``alloc_used_frames_i[p]`` is above
 ``frame_high``, until it is at or below ``frame_low``, unless it rests
-(section 4.2), or while p is forced (section 5). An unforced partition is
-popped only within a lap and only while it has room, that is while its held
-frames less its pending frees are above ``frame_low``.
+(section 4.2), or while p is forced (section 5). A partition at or below
+``frame_low`` is never wanted unforced, also when ``frame_low`` is above
+``frame_high``, which the registers allow. The clear at or below
+``frame_low`` takes priority over the set above ``frame_high``, so frames
+in use between the two leave the sweep idle, and frames above both are
+freed down to ``frame_low``. An unforced partition is popped only within a
+lap and only while it has room, that is while its held frames less its
+pending frees are above ``frame_low``.
 The held count of svr_alloc leaves out a frame from the second cycle after
 its free was taken, and the sweep counts the pending frees that the held
 count does not show yet, as listed in the following table.
@@ -582,6 +587,11 @@ Test                            Checks
                                 look-ups, one of them of the failing page; a forced lap looks
                                 each page up once and fails; once the fetch succeeds, the next
                                 change demotes the page
+``tier_sweep_low_above_high``   ``frame_low`` 7 above ``frame_high`` 2: five frames between the
+                                two leave the sweep at rest within 30,000 cycles with no
+                                look-up; four more pages are freed to exactly 7 with frees 300
+                                cycles late, and the sweep rests; lowering ``frame_low`` to 4
+                                wakes it, and it frees down to 4 and rests
 ``tier_dem_wait``               a demotion without tokens waits 5,000 cycles with its lap open,
                                 then runs without a second look-up; it gives way in the next
                                 cycle to a demotion of another partition, whose lap then fails
@@ -594,7 +604,7 @@ Test                            Checks
 ``tier_random``                 16 partitions, all of the above at random with short region
                                 holds, fixed seed
 ``tier_random_asap7``           ``tier_random`` with the RAM wrappers tiled from the macro models
-``tier_engine_*``               sixteen of the tests with the copy engine of ``rtl/move``
+``tier_engine_*``               seventeen of the tests with the copy engine of ``rtl/move``
 ==============================  ==============================================================
 
 Every test passes. The ``tier_engine_*`` targets are defined while
