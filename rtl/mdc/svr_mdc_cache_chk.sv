@@ -75,6 +75,19 @@ module svr_mdc_cache_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) !mshr_dup)
   else $fatal(1, "%m: a_mshr_unique");
 
+  // MSHR limits as the hit stage holds them, a cycle after svr_csr
+  logic [NumPart-1:0][MshrW:0] mshr_max_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mshr_max_q <= '0;
+    end else begin
+      for (int unsigned part = 0; part < NumPart; part++) begin
+        mshr_max_q[part] <= csr_mdc_part_i[part].mshr_max;
+      end
+    end
+  end
+
   // What is reserved for a refused tracker goes to nobody else: the last
   // free MSHR while its partition is below its quota, and the last quota
   // slot of its partition
@@ -83,7 +96,7 @@ module svr_mdc_cache_chk
   logic [MshrW:0] s2_count;
 
   assign resv_other = resv_valid && !(resv_host && resv_wait_idx == resv_idx);
-  assign resv_below = !resv_known || part_count[resv_part] < csr_mdc_part_i[resv_part].mshr_max;
+  assign resv_below = !resv_known || part_count[resv_part] < mshr_max_q[resv_part];
   assign s2_count   = part_count[s2_req_i.cop.lop.part];
 
   a_resv_kept :
@@ -95,7 +108,7 @@ module svr_mdc_cache_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     m_alloc && resv_other && s2_req_i.kind == KindHost &&
       (!resv_known || resv_part == s2_req_i.cop.lop.part) |->
-      s2_count + (MshrW + 1)'(2) <= csr_mdc_part_i[s2_req_i.cop.lop.part].mshr_max)
+      s2_count + (MshrW + 1)'(2) <= mshr_max_q[s2_req_i.cop.lop.part])
   else $fatal(1, "%m: a_resv_quota_kept");
 
   // ==========================================================================

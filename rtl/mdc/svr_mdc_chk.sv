@@ -300,11 +300,24 @@ module svr_mdc_chk
   // ==========================================================================
   // Capacity refusal of a repack page
   // ==========================================================================
-  logic capfail_hit;
+  // Flags and pages as the modify slot holds them, a cycle after svr_rpk
+  logic       [NumPart-1:0] capfail_q;
+  svr_pgref_t [NumPart-1:0] capfail_pg_q;
+  logic                     capfail_hit;
 
-  assign capfail_hit = rpk_mdc_capfail_i[m_desc.part] &&
-      rpk_mdc_capfail_pg_i[m_desc.part].region == m_req_q.cop.lop.region &&
-      rpk_mdc_capfail_pg_i[m_desc.part].page == m_req_q.cop.lop.page;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capfail_q    <= '0;
+      capfail_pg_q <= '0;
+    end else begin
+      capfail_q    <= rpk_mdc_capfail_i;
+      capfail_pg_q <= rpk_mdc_capfail_pg_i;
+    end
+  end
+
+  assign capfail_hit = capfail_q[m_desc.part] &&
+      capfail_pg_q[m_desc.part].region == m_req_q.cop.lop.region &&
+      capfail_pg_q[m_desc.part].page == m_req_q.cop.lop.page;
 
   // A write to a page with storage is refused for space only after its own
   // repack aborted for capacity or a lap marked on its owner's waiting
