@@ -1320,6 +1320,138 @@
   endtask
 
   // ==========================================================================
+  // MSHR limits changed under traffic
+  // ==========================================================================
+  // Software may write PART_MSHR at any time. Reads and writes of four
+  // partitions keep the MSHRs full while the limits of partitions 0 and 1
+  // change every few cycles, so that refused trackers hold the reservation
+  // while a limit falls or rises. The hit stage takes the limits a cycle
+  // after svr_csr, and the bound checkers must judge each allocation by the
+  // limit it used.
+  localparam int unsigned LimitOps     = 4000;
+  localparam int unsigned LimitOpen    = 64;
+  localparam int unsigned LimitChanges = 200;
+
+  // Reads take trackers from 0 and writes from 64, each no more than the
+  // hit stage has wait indices for, so that no two trackers in flight share
+  // a wait index
+  localparam int unsigned LimitRdTrk = NumRdTrk < 64 ? NumRdTrk : 64;
+  localparam int unsigned LimitWrTrk = NumWrTrk < 64 ? NumWrTrk : 64;
+
+  task automatic limit_send(input svr_lop_e op, input logic [MemLineW-1:0] line,
+                            input logic [PartW-1:0] part);
+    svr_cop_t    c;
+    int          trk;
+    int unsigned base;
+    int unsigned span;
+    base = op == LopRead ? 0 : 64;
+    span = op == LopRead ? LimitRdTrk : LimitWrTrk;
+    trk  = -1;
+    while (trk < 0) begin
+      for (int unsigned t = base; t < base + span; t++) begin
+        if (trk < 0 && !trk_busy.exists(int'(t))) trk = int'(t);
+      end
+      if (trk < 0) @(posedge clk);
+    end
+    c = make_op(op, line, $urandom_range(63), op == LopWrite ? ClassW'($urandom_range(8)) : '0,
+                part);
+    c.lop.trk = TrkW'(trk);
+    send(c);
+  endtask
+
+  task automatic test_resv_limit_change();
+    int unsigned changes;
+    int unsigned lag_allocs;
+    int unsigned lag_below;
+    int unsigned lag_last;
+    int unsigned refusals;
+    bit          running;
+    allow_nack           = 1'b1;
+    lat_min              = 60;
+    lat_max              = 200;
+    msch_ready_pct       = 100;
+    ldec_ready_pct       = 100;
+    gap_pct              = 0;
+    part_cfg[0].mshr_max = 5'd4;
+    part_cfg[1].mshr_max = 5'd4;
+    part_cfg[2].mshr_max = 5'd6;
+    part_cfg[3].mshr_max = 5'd6;
+    changes    = 0;
+    lag_allocs = 0;
+    lag_below  = 0;
+    lag_last   = 0;
+    refusals   = 0;
+    running    = 1'b1;
+    fork
+      // limit writes
+      while (running) begin
+        int unsigned part;
+        repeat ($urandom_range(6, 2)) @(posedge clk);
+        part = $urandom_range(1);
+        part_cfg[part].mshr_max <= 5'($urandom_range(4, 1));
+        changes++;
+      end
+
+      // allocations while another tracker holds the reservation, and the
+      // limit at the port differs from the one the hit stage holds: of the
+      // allocating partition, or of the reserved one for the last free MSHR
+      while (running) begin
+        logic [PartW-1:0] part;
+        logic [PartW-1:0] resv_part;
+        logic [MshrW:0]   limit_in;
+        bit               other;
+        @(posedge clk);
+        if (nack_valid) refusals++;
+        part      = u_dut.u_cache.lop.part;
+        resv_part = u_dut.u_cache.resv_part;
+        limit_in  = part_cfg[part].mshr_max;
+        other     = u_dut.u_cache.resv_valid && !(u_dut.u_cache.resv_host &&
+                    u_dut.u_cache.resv_wait_idx == u_dut.u_cache.resv_idx);
+        if (u_dut.u_cache.m_alloc && u_dut.s2_req_q.kind == svr_mdc_pkg::KindHost && other &&
+            (!u_dut.u_cache.resv_known || resv_part == part) &&
+            limit_in != u_dut.u_cache.u_hit.mshr_max_q[part]) begin
+          lag_allocs++;
+          if (u_dut.u_cache.part_count[part] + (MshrW + 1)'(2) > limit_in) lag_below++;
+        end
+        if (u_dut.u_cache.m_alloc && other && u_dut.u_cache.resv_known &&
+            !u_dut.u_cache.mshr_free_two &&
+            u_dut.u_cache.part_count[resv_part] < part_cfg[resv_part].mshr_max &&
+            u_dut.u_cache.part_count[resv_part] >= u_dut.u_cache.u_hit.mshr_max_q[resv_part]) begin
+          lag_last++;
+        end
+      end
+
+      // svr_hif sends a refused tracker again at the next wake
+      while (running) begin
+        @(posedge clk);
+        if (wake) resend_nacked();
+      end
+
+      begin
+        for (int unsigned n = 0; n < LimitOps; n++) begin
+          int unsigned r;
+          while (ops.size() + drv_q.size() >= LimitOpen) @(posedge clk);
+          r = $urandom_range(9);
+          limit_send(r < 5 ? LopRead : LopWrite,
+                     line_of($urandom_range(MdcSets - 1), $urandom_range(23)),
+                     PartW'($urandom_range(3)));
+          if (n % 200 == 199) resend_nacked();
+        end
+        drain();
+        running = 1'b0;
+      end
+    join
+    flush();
+    check_dram();
+    $display("MEASURE mdc_resv_limit_change: %0d ops, %0d limit writes, %0d refusals, %0d fills, %0d allocations under a reservation with the limit input changed, %0d of them above the new limit, %0d last free MSHRs taken below a raised limit of the reserved partition",
+             LimitOps, changes, refusals, fills_total, lag_allocs, lag_below, lag_last);
+    if (changes < LimitChanges) fail($sformatf("only %0d limit writes", changes));
+    if (refusals == 0) fail("no operation was refused for an MSHR");
+    if (lag_below == 0) fail("no allocation under a reservation above a limit just lowered");
+    if (lag_last == 0) fail("no last free MSHR taken below a limit just raised");
+  endtask
+
+  // ==========================================================================
   // Test processes
   // ==========================================================================
   // Every test runs from a process of its own, because Verilator inlines the
@@ -1363,6 +1495,7 @@
   `SVR_MDC_TEST("mdc_tier_take_hide",     test_tier_take_hide())
   `SVR_MDC_TEST("mdc_tier_append_order",  test_tier_append_order())
   `SVR_MDC_TEST("mdc_tier_capfail_page",  test_tier_capfail_page())
+  `SVR_MDC_TEST("mdc_tier_capfail_edge",  test_tier_capfail_edge())
   `SVR_MDC_TEST("mdc_tier_engine",        test_tier_engine())
   `SVR_MDC_TEST("mdc_tier_commit_poison", test_tier_commit_poison())
   `SVR_MDC_TEST("mdc_tier_clear_locked",  test_tier_clear_locked())
@@ -1381,5 +1514,6 @@
   `SVR_MDC_TEST("mdc_nack_order",         test_nack_order())
   `SVR_MDC_TEST("mdc_resv_lapse",         test_resv_lapse())
   `SVR_MDC_TEST("mdc_resv_move",          test_resv_move())
+  `SVR_MDC_TEST("mdc_resv_limit_change",  test_resv_limit_change())
   `SVR_MDC_TEST("mdc_tier_zero_free",     test_tier_zero_free())
   `SVR_MDC_TEST("mdc_tier_promote_edge",  test_tier_promote_edge())

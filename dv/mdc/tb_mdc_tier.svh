@@ -599,6 +599,79 @@
   endtask
 
   // ==========================================================================
+  // Capacity abort in the cycle of a write in the modify slot
+  // ==========================================================================
+  // The flags of svr_rpk reach the modify slot a cycle late. A write that
+  // sits in the slot in the cycle its partition's flag or page changes is
+  // placed by the state of the cycle before, which t_host_op models because
+  // it takes its expectation before the change.
+  task automatic t_capfail_in_slot(input svr_cop_t c, input logic flag, input svr_pgref_t pg,
+                                   input string what);
+    int unsigned part;
+    int unsigned start;
+    part  = int'(tm[c.lop.desc_line].part);
+    start = cycle;
+    fork
+      begin
+        do begin
+          @(negedge clk);
+          if (cycle - start > 2000) fail({what, ": write never in the modify slot"});
+        end while (!t_in_slot(int'(c.lop.trk)));
+        capfail[part]    = flag;
+        capfail_pg[part] = pg;
+      end
+      t_host_op(c, what);
+    join
+  endtask
+
+  task automatic test_tier_capfail_edge();
+    logic [MemLineW-1:0] pa;
+    logic [MemLineW-1:0] pb;
+    int unsigned         rpks0;
+    t_setup();
+    pa = t_line(8);
+    pb = t_line(9);
+
+    // two full pages of owner 5, whose line 4 needs a repack to grow
+    t_preset(pa, t_comp(5, 3, 176));
+    t_preset(pb, t_comp(5, 3, 176));
+    t_host(LopWrite, pa, 1, 8, 5, "page A, first slot");
+    t_host(LopWrite, pa, 2, 8, 5, "page A, second slot");
+    t_host(LopWrite, pb, 1, 8, 5, "page B, first slot");
+    t_host(LopWrite, pb, 2, 8, 5, "page B, second slot");
+    rpks0 = rpk_q.size();
+
+    // the flag rises with A while A's write is in the slot: A asks a repack
+    t_capfail_in_slot(t_op(LopWrite, pa, 4, 8, 5), 1'b1, t_pg(pa, 5),
+                      "page A in the cycle its abort is reported");
+    if (rpk_q.size() != rpks0 + 1 || rpk_q[$].pg != t_pg(pa, 5))
+      fail("page A asked no repack in the cycle of its abort");
+    t_host(LopWrite, pa, 4, 8, 5, "page A after its abort");
+
+    // the page moves to B while B's write is in the slot: B asks a repack
+    t_capfail_in_slot(t_op(LopWrite, pb, 4, 8, 5), 1'b1, t_pg(pb, 5),
+                      "page B in the cycle its abort replaces A");
+    if (rpk_q.size() != rpks0 + 2 || rpk_q[$].pg != t_pg(pb, 5))
+      fail("page B asked no repack in the cycle of its abort");
+
+    // the page moves back to A while B's write is in the slot: B is refused
+    t_capfail_in_slot(t_op(LopWrite, pb, 4, 8, 5), 1'b1, t_pg(pa, 5),
+                      "page B in the cycle A replaces it");
+
+    // a commit clears the flag while A's write is in the slot: A is refused,
+    // and its next write asks a repack
+    t_capfail_in_slot(t_op(LopWrite, pa, 4, 8, 5), 1'b0, t_pg(pa, 5),
+                      "page A in the cycle of the commit");
+    t_host(LopWrite, pa, 4, 8, 5, "page A after the commit");
+    if (rpk_q.size() != rpks0 + 3 || rpk_q[$].pg != t_pg(pa, 5))
+      fail("page A asked no repack after the commit");
+    flush();
+    foreach (tm[line]) if (mem_get(line) != tm[line]) fail($sformatf("DRAM descriptor %h", line));
+    $display("tier_capfail_edge: %0d outputs, %0d NACKs, %0d repack requests", outputs, nacks,
+             rpk_q.size());
+  endtask
+
+  // ==========================================================================
   // Frame claim of writes parked for a frame
   // ==========================================================================
   function automatic svr_cop_t t_op_trk(input logic [MemLineW-1:0] line, input int unsigned part,
