@@ -403,21 +403,36 @@ reason where it is known.
   demotion that gave way to another demotion for tokens, and one that found
   no room above the low watermark all let the sweep rest, and the page waits
   for the next change of the partition. A host write that makes a resting
-  partition's page compressible is no such change. The wake detection keeps registered copies of six partition
+  partition's page compressible is no such change. A partition at or below its
+  `PART_FRAME_LOW` is never swept unforced, also when `PART_FRAME_LOW` is
+  above `PART_FRAME_HIGH`, so frames in use between the two stay in use and
+  its `TIER_IDLE` bit reads idle. The wake detection keeps registered copies of six partition
   registers and the frame count (175 bits per partition) in `svr_tier`,
   where a write pulse from `svr_csr` would be smaller; it has not been
   synthesized.
-- The sweep of a partition whose `PART_FRAME_LOW` is above its
-  `PART_FRAME_HIGH` never rests while its frames in use lie above the high
-  watermark and at or below the low one. It is wanted but has no room, so it
-  never pops, its lap never ends, its `TIER_IDLE` bit reads busy and a wait
-  for quiescence does not end. The resting-sweep proof finds this case when
-  its assumption that the low watermark is at most the high one is dropped
-  (`PART_FRAME_HIGH` 1, `PART_FRAME_LOW` 7 and 7 frames in use, counterexample
-  at step 45). No register rule refuses such a setting, and the RTL is not
-  changed for it. A reading of the RTL (not simulated) finds the same wait
-  when a partition's background bucket has RATE 0 and DEPTH above 0 and has
-  run dry, because the sweep then waits for tokens that never come.
+- A partition whose background bucket has RATE 0 and DEPTH above 0 and has
+  run dry keeps its sweep waiting for tokens that never come (interface
+  specification, section 12.5), so its `TIER_IDLE` bit reads busy and a
+  wait for quiescence does not end. This is found by reading the RTL and
+  has not been simulated.
+- Some legal register settings stop a partition for good, and the register
+  document neither refuses them nor says what they do. With `PART_WQ` at 0
+  the partition's host writes are never sent to the scheduler, its write
+  trackers fill, and AW is then held for every partition. With `PART_MSHR`
+  at 0 every descriptor miss of the partition is refused and retried for
+  ever, so its compress-in-place and tiered requests never complete, while
+  sweep and moves go on. A sweep ring whose size is lowered while it holds
+  entries lets its head and tail run past the new size, and its spills
+  then write beyond the ring's area; the interface specification does not
+  carry the Svir-IMC Tiering document's rule that a ring changes only while
+  empty. These were found by reading the RTL and are not simulated.
+- `make lint` checks the full-size configuration only. A Verilator `-Wall`
+  lint of `svr_imc` at the layout sizes (`+define+SVR_LAYOUT`) gives 133
+  warnings: 124 of width, where 4-bit partition and region fields index
+  arrays of 2 or 4 entries, 8 of unused address or partition bits, and one
+  of undriven bits, `aged_set_o[31:28]` of `svr_msch_age`, whose client
+  ranges at those sizes cover 28 of its 32 entries. Whether the scheduler
+  can use those four entries at the layout sizes was not checked.
 - The host write context carries the page index and line for the error
   log, so the scheduler's tag and context RAMs are 81 bits wide (20
   register-file macros at the full sizes instead of 16) and read contexts
