@@ -754,6 +754,12 @@ module tb_tier;
   int fail_fill_at = -1;
   int fail_spill_at = -1;
 
+  // Read answers can be held back, so that they leave back to back once
+  // released, and answers of other sources can be mixed in
+  bit dram_rd_hold = 1'b0;
+  int unsigned foreign_pct = 0;
+  int unsigned foreign_answers = 0;
+
   typedef struct {
     logic                spill;
     int                  part;
@@ -762,6 +768,10 @@ module tb_tier;
 
   ring_err_t ring_errs[$];
   svr_err_t  errs_seen[$];
+
+  // Read answers of other clients on the same response bus
+  svr_src_e foreign_src[4] = '{SrcMdcFill, SrcAlloc, SrcCopyRd, SrcHostRd};
+  logic foreign;
 
   initial begin
     msch_ready = 1'b0;
@@ -839,7 +849,17 @@ module tb_tier;
       #1;
       rd_valid = 1'b0;
       wr_valid = 1'b0;
-      if (dram_rd_q.size() != 0 && dram_rd_q[0].due <= cycle) begin
+      foreign = 1'b0;
+      if (foreign_pct != 0) foreign = $urandom % 100 < foreign_pct;
+      if (foreign) begin
+        rd_valid = 1'b1;
+        rd.tag.src = foreign_src[$urandom%$size(foreign_src)];
+        rd.tag.idx = TrkW'($urandom);
+        rd.ctx = CtxW'({$urandom, $urandom, $urandom});
+        rd.resp = $urandom % 2 == 0 ? RespOkay : RespSlverr;
+        for (int w = 0; w < MemDataW / 32; w++) rd.data[32*w+:32] = $urandom;
+        foreign_answers++;
+      end else if (!dram_rd_hold && dram_rd_q.size() != 0 && dram_rd_q[0].due <= cycle) begin
         rd_valid = 1'b1;
         rd = '{
             tag: dram_rd_q[0].tag,
@@ -856,6 +876,35 @@ module tb_tier;
       end
       msch_ready = rst_n && ($urandom % 100 < lane_ready_pct);
     end
+  end
+
+  // Fill answers as the ring takes them, a cycle after they arrive: back to
+  // back, in the cycle in which their ring pops or its head is empty, next
+  // to an answer of another source, and followed at once by the next fill
+  int unsigned fill_back_to_back = 0;
+  int unsigned fill_at_pop = 0;
+  int unsigned fill_to_empty_head = 0;
+  int unsigned fill_by_foreign = 0;
+  int unsigned fill_then_refill = 0;
+  logic fill_past = 1'b0;
+  logic [PartW-1:0] fill_part_past = '0;
+  logic foreign_past = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_ring.ret_fire) begin
+        if (fill_past) fill_back_to_back++;
+        if (dut.u_ring.pop_valid_i && dut.u_ring.pop_part_i == dut.u_ring.ret_part) fill_at_pop++;
+        if (dut.u_ring.head_cnt_q[dut.u_ring.ret_part] == '0) fill_to_empty_head++;
+        if (rd_valid && rd.tag.src != SrcRing) fill_by_foreign++;
+      end
+      if (rd_valid && rd.tag.src == SrcRing && foreign_past) fill_by_foreign++;
+      if (dut.u_ring.fill_fire && fill_past && dut.u_ring.fill_part == fill_part_past)
+        fill_then_refill++;
+    end
+    fill_past      <= dut.u_ring.ret_fire;
+    fill_part_past <= dut.u_ring.ret_part;
+    foreign_past   <= rd_valid && rd.tag.src != SrcRing;
   end
 
   // ==========================================================================
@@ -998,6 +1047,47 @@ module tb_tier;
           region_hold[dut.u_copy.cmd_i.pg.region])
         fail($sformatf("move of held region %0d started", dut.u_copy.cmd_i.pg.region));
     end
+  end
+
+  // Commit drain, as svr_csr sees it: from the second cycle of a hold, the
+  // first cycle in which the region reads not busy ends the drain. From then
+  // on, while the hold stays, no look-up or engine op may name the region,
+  // no move of it may start and it may not read busy again.
+  logic [NumRegion-1:0] hold_past_tb = '0;
+  logic [NumRegion-1:0] drained = '0;
+  int unsigned drains = 0;
+  int unsigned drain_waits = 0;
+  int unsigned hold_at_busy_fall = 0;
+  int unsigned hold_at_look = 0;
+  int unsigned hold_at_move = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int r = 0; r < NumRegion; r++) begin
+        if (!region_hold[r]) begin
+          drained[r] = 1'b0;
+        end else if (drained[r]) begin
+          if (busy[r]) fail($sformatf("region %0d busy again after its drain", r));
+        end else if (hold_past_tb[r]) begin
+          if (busy[r]) begin
+            drain_waits++;
+          end else begin
+            drained[r] = 1'b1;
+            drains++;
+          end
+        end else begin
+          if (busy[r] && !dut.busy[r]) hold_at_busy_fall++;
+          if (dut.u_sweep.state_q == SweepAge && dut.u_sweep.ent_q.region == RegionW'(r))
+            hold_at_look++;
+          if (dut.run_valid_q && dut.run_pg_q.region == RegionW'(r)) hold_at_move++;
+        end
+      end
+      if (mdc_valid && drained[mdc_op.region])
+        fail($sformatf("op %0d on region %0d after its drain", mdc_op.op, mdc_op.region));
+      if (dut.cmd_go && drained[dut.cmd_q.pg.region])
+        fail($sformatf("move of region %0d started after its drain", dut.cmd_q.pg.region));
+    end
+    hold_past_tb <= region_hold;
   end
 
   // An append of svr_mdc is written to the ring one cycle after it is shown

@@ -2020,6 +2020,160 @@ task automatic t_sweep_rest_fetch_err();
 endtask
 
 // ==========================================================================
+// Fill answers back to back, beside other answers and at the pops
+// ==========================================================================
+// Three rings longer than their on-chip lines go round under the sweep. Read
+// answers are held back and released in bursts, so that fills of several
+// rings come back in successive cycles, and answers of other sources share
+// the bus. Every pop is checked against the reference, and the run must
+// reach each case at the ring's answer register.
+bit fill_bursts;
+
+task automatic show_fill_counts();
+  $display("fill answers: %0d fills, %0d answers of other sources", ring_fills, foreign_answers);
+  $display("fill answers: %0d back to back, %0d at a pop, %0d to an empty head",
+           fill_back_to_back, fill_at_pop, fill_to_empty_head);
+  $display("fill answers: %0d beside another source, %0d refilled at once", fill_by_foreign,
+           fill_then_refill);
+endtask
+
+task automatic t_fill_answers();
+  int sizes[3] = '{200, 131, 97};
+  int next_page = 4000;
+  int total;
+  int n;
+  age_mode = AgeKeep;
+  mdc_ready_pct = 100;
+  lane_ready_pct = 100;
+  dram_lat_min = 2;
+  dram_lat_max = 150;
+  for (int k = 0; k < 3; k++) begin
+    set_ring(k, sizes[k]);
+    for (int i = 0; i < sizes[k] - 10; i++)
+    app_q.push_back('{part: PartW'(k), region: RegionW'(i % 4), page: PageIdxW'(next_page++)});
+  end
+  wait_apps();
+  step(200);
+
+  foreign_pct = 20;
+  fill_bursts = 1'b1;
+  fork
+    while (fill_bursts) begin
+      dram_rd_hold = 1'b1;
+      step(rnd(0, 40));
+      dram_rd_hold = 1'b0;
+      step(rnd(1, 30));
+    end
+  join_none
+  for (int k = 0; k < 3; k++) begin
+    set_marks(k, 0, 0);
+    used[k] = 1;
+  end
+  n = 0;
+  forever begin
+    total = 0;
+    for (int k = 0; k < 3; k++) total += int'(ages[k]);
+    if (total >= 3000 && fill_back_to_back >= 20 && fill_at_pop >= 20 &&
+        fill_to_empty_head >= 20 && fill_by_foreign >= 20 && fill_then_refill >= 20)
+      break;
+    step();
+    if (++n > 200000) begin
+      show_fill_counts();
+      fail($sformatf("fill cases not reached in %0d look-ups", total));
+    end
+  end
+  fill_bursts = 1'b0;
+  step(2);
+  dram_rd_hold = 1'b0;
+  foreign_pct = 0;
+  show_fill_counts();
+  if (errs_seen.size() != 0) fail("ring error reported with every ring access answered OKAY");
+  if (lost_entries != 0) fail("ring entries lost");
+  drain();
+endtask
+
+// ==========================================================================
+// Region holds at every phase of look-ups and moves
+// ==========================================================================
+// A hold of one region rises at random, in the first cycle of a look-up of
+// the region or of a move of it, or while its move command waits. It falls
+// after the drain of the commit model and a few cycles more. Meanwhile the
+// sweep looks up, demotes and keeps pages of all four regions, and packed
+// pages are promoted.
+int hold_next_page = 5000;
+
+task automatic hold_traffic();
+  int p = rnd(0, 7);
+  int what = rnd(0, 99);
+  if (what < 20) begin
+    if (ring_ref[p].size() < 100 && used[p] < 100 && app_q.size() < 4)
+      add_page(p, rnd(0, 3), hold_next_page++, rnd(0, 2), rnd(1, 2));
+  end else if (what < 21) begin
+    int pg = hold_next_page++;
+    add_packed(p, pg % 4, pg);
+    pulse_promote(p, pg % 4, pg);
+    return;
+  end else if (what < 24) begin
+    frames_left[p] = rnd(0, 6);
+  end else if (what < 25) begin
+    mdc_ready_pct = rnd(30, 100);
+  end
+  step();
+endtask
+
+task automatic t_hold_drain();
+  int r;
+  int how;
+  int n;
+  logic seen;
+  logic run_past;
+  sweep_st_e state_past;
+  for (int p = 0; p < 8; p++) begin
+    set_marks(p, 2, 0);
+    frames_left[p] = 4;
+  end
+  for (int round = 0; round < 300; round++) begin
+    r = rnd(0, 3);
+    how = rnd(0, 3);
+    n = 0;
+    seen = 1'b0;
+    state_past = dut.u_sweep.state_q;
+    run_past = dut.run_valid_q;
+    while (how != 0 && !seen && n < 300) begin
+      hold_traffic();
+      if (how == 1) begin
+        seen = dut.u_sweep.state_q == SweepAge && state_past != SweepAge &&
+               dut.u_sweep.ent_q.region == RegionW'(r);
+      end else if (how == 2) begin
+        seen = dut.run_valid_q && !run_past && dut.run_pg_q.region == RegionW'(r);
+      end else begin
+        seen = dut.cmd_valid_q && dut.cmd_q.pg.region == RegionW'(r);
+      end
+      state_past = dut.u_sweep.state_q;
+      run_past = dut.run_valid_q;
+      n++;
+    end
+    region_hold[r] = 1'b1;
+    n = 0;
+    while (!drained[r]) begin
+      hold_traffic();
+      if (++n > 20000) fail($sformatf("region %0d never drained", r));
+    end
+    repeat (rnd(0, 20)) hold_traffic();
+    region_hold[r] = 1'b0;
+    repeat (rnd(1, 30)) hold_traffic();
+  end
+  $display("hold drain: %0d drains, %0d cycles waited, %0d moves done", drains, drain_waits,
+           dones_seen.size());
+  $display("hold drain: holds raised under %0d look-ups, %0d moves, %0d falling busy",
+           hold_at_look, hold_at_move, hold_at_busy_fall);
+  if (drains < 300 || drain_waits == 0 || hold_at_look < 10 || hold_at_move < 10 ||
+      hold_at_busy_fall == 0)
+    fail("hold cases not reached");
+  drain();
+endtask
+
+// ==========================================================================
 // Test processes
 // ==========================================================================
 // Every test runs from a process of its own, because Verilator inlines the
@@ -2070,3 +2224,5 @@ end
 `SVR_TIER_TEST("tier_clear_low",       t_clear_low())
 `SVR_TIER_TEST("tier_sweep_rest",      t_sweep_rest())
 `SVR_TIER_TEST("tier_sweep_rest_fetch_err", t_sweep_rest_fetch_err())
+`SVR_TIER_TEST("tier_fill_answers",    t_fill_answers())
+`SVR_TIER_TEST("tier_hold_drain",      t_hold_drain())

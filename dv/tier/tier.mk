@@ -8,7 +8,7 @@ TIER_TESTS := tier_ring_basic tier_ring_onchip tier_ring_full tier_ring_wrap tie
               tier_lapfail_fresh tier_dem_tokens tier_lap_park tier_lap_pulses tier_dem_wait \
               tier_lap_bound tier_promo_discard tier_idle tier_promo_waiter \
               tier_hold_bound tier_dem_short tier_sweep_laps tier_sweep_low tier_clear_low \
-              tier_sweep_rest tier_sweep_rest_fetch_err
+              tier_sweep_rest tier_sweep_rest_fetch_err tier_fill_answers tier_hold_drain
 TIER_SRC   := $(shell cat rtl/svr_common.f rtl/svr_tier.f) $(shell cat rtl/svr_common_chk.f) \
               $(shell cat rtl/svr_tier_chk.f) dv/tier/tb_tier_copy.sv dv/tier/tb_tier.sv
 TIER_BIN   := $(BUILD)/tier/tb_tier
@@ -32,7 +32,7 @@ TIER_ENG_TESTS := tier_engine_sweep_watermark tier_engine_age_demote tier_engine
                   tier_engine_force_promote tier_engine_region_hold tier_engine_random \
                   tier_engine_lap_pulses tier_engine_dem_wait tier_engine_promo_discard \
                   tier_engine_idle tier_engine_promo_waiter tier_engine_dem_short \
-                  tier_engine_sweep_low
+                  tier_engine_sweep_low tier_engine_hold_drain
 TIER_ENG_SRC   := $(shell cat rtl/svr_common.f rtl/svr_lcmp.f rtl/svr_ldec.f rtl/svr_move.f \
                   rtl/svr_tier.f) $(shell cat rtl/svr_common_chk.f) $(shell cat rtl/svr_tier_chk.f) \
                   $(filter rtl/move/%,$(shell cat rtl/svr_move_chk.f 2>/dev/null)) dv/tier/tb_tier.sv
