@@ -639,10 +639,11 @@ frees costs one demotion of the promotion and demotion engine. A parked
 write is answered SLVERR (code 13, the line unchanged) only when a sweep lap
 of the partition that began after it parked freed no frame and no frame is
 free at its retry. A lap that starts a demotion ends when that demotion
-commits or aborts, and a pending deferred free of a frame of the partition
-counts as freed. A lap that skipped a page for a region commit (section 4.2)
-or for want of background tokens (section 12.5) proves no shortage, and
-another lap follows it.
+commits or aborts, or earlier once a frame is free for a first write of the
+partition (section 12.6). A pending deferred free of a frame of the
+partition counts as freed. A lap that skipped a page for a region commit
+(section 4.2) or for want of background tokens (section 12.5) proves no
+shortage, and another lap follows it.
 
 12.4 Page moves
 ---------------
@@ -660,9 +661,11 @@ promotion and demotion, one for repack) in these steps:
 2. The move is charged its start cost in lines to the owner's background
    bucket, twice the beats of the old layout plus one, and starts only when
    the bucket holds that charge or is full. Otherwise the page is released
-   and the move is tried again later. When the move ends, the difference to
-   the lines actually read and written, recopies and the descriptor line
-   included, is charged or refunded (section 12.5).
+   and the move is tried again later. A promotion or demotion is offered to
+   its engine only under the stricter condition of section 12.5. When the
+   move ends, the difference to the lines actually read and written,
+   recopies and the descriptor line included, is charged or refunded
+   (section 12.5).
 3. The destination is allocated, sized from the descriptor, and charged to
    the owner.
 4. Every line is read and written to the destination. Host reads continue
@@ -797,9 +800,10 @@ proved by ``make formal-qos``.
 
 The sweep looks up a page only while its owner's background bucket
 holds 129 lines (the largest start charge of a move, two lines for each of
-64 beats and one for the descriptor) or is full. A demotion
-that the sweep finds waits for that level before it is handed to the
-engine, and keeps its place in the lap while it waits. An engine that finds
+64 beats and one for the descriptor) or is full. The promotion queue offers
+a promotion to the engine under the same condition. A demotion that the
+sweep finds waits for that level before it is handed to the engine, and
+keeps its place in the lap while it waits. An engine that finds
 the bucket short of the move's start charge after it has locked the page
 releases the page and hands the demotion back, and the demotion waits for
 the level again. A demotion is therefore never skipped for want of tokens
@@ -835,12 +839,14 @@ page is appended when it takes a frame (or is promoted) and its ring bit is
 clear, and the ring bit is set in the same descriptor update. The sweep of
 a partition runs while its frames in use exceed ``PART_FRAME_HIGH`` until
 they fall to ``PART_FRAME_LOW``, unless it rests as given below, or while
-it is forced (section 12.3). A
-frame whose free the sweep has started (a demotion handed to the engine, a
-committed demotion or an all-zero page) counts as freed at once, although
-``CNT_p_FRAMES`` counts it until the allocator has pushed it, and a
-demotion that aborts stops counting. The sweep's
-own frees therefore never take an unforced partition below
+it is forced (section 12.3). A partition with at most ``PART_FRAME_LOW``
+frames in use is never swept unforced, also where ``PART_FRAME_LOW`` is
+above ``PART_FRAME_HIGH``, and its sweep then looks up no page and its
+``TIER_IDLE`` bit reads idle. A frame whose free the sweep has started (a
+demotion handed to the engine, a committed demotion or an all-zero page)
+counts as freed at once, although ``CNT_p_FRAMES`` counts it until the
+allocator has pushed it, and a demotion that aborts stops counting. The
+sweep's own frees therefore never take an unforced partition below
 ``PART_FRAME_LOW``, and with every page demotable the sweep ends with
 ``PART_FRAME_LOW`` frames in use (``make test-tier_sweep_low``). A page
 clear keeps the frame of an uncompressed page (section 12.1), and the sweep
@@ -897,15 +903,18 @@ whose remaining pages all fail or cannot be demoted frees no frame
 (``make test-tier_sweep_rest_fetch_err``).
 
 A forced lap of a partition begins by counting the entries of its ring plus
-its entries still in the sweep, and it looks up exactly that many entries
+its entries still in the sweep, and it looks up at most that many entries
 of the partition (an entry of a held region is passed over without a
 look-up). It ends when the last of them has been looked up and its
-demotion, if it started one, has committed or aborted. The following table
-gives the bound on its duration from its start. *C* is the count, *A* the
-most cycles that the descriptor cache takes to accept and answer a look-up,
-and *W* the number of partitions swept at the same time. The bound holds
-while the partition's bucket holds 129 lines or is full and every ring fill
-is answered within 16 look-ups.
+demotion, if it started one, has committed or aborted. A forced lap also
+ends, and the force with it, as soon as a frame is free for a first write
+of the partition (section 12.2). A demotion that it has started still runs
+to its end, and no forced lap starts while such a frame is free. The
+following table gives the bound on its duration from its start. *C* is the
+count, *A* the most cycles that the descriptor cache takes to accept and
+answer a look-up, and *W* the number of partitions swept at the same time.
+The bound holds while the partition's bucket holds 129 lines or is full and
+every ring fill is answered within 16 look-ups.
 
 ==========================================  ============================================
 Lap                                         Duration

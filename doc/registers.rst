@@ -281,7 +281,8 @@ Partition *p* has the following registers at 0x0400 + 0x40·*p* + offset.
 The tracker, MSHR and write-queue limits drive ``csr_part_o``, the token
 registers drive ``csr_part_tok_o`` and the frame, chunk and ring registers
 drive ``csr_part_pool_o``. Every register takes effect at once, except
-``PART_MODE``, which the regulator registers first (section 12.5).
+``PART_MODE``, which the regulator registers first (section 12.5), and
+``PART_MSHR``, which the descriptor cache takes a cycle later.
 
 ======  ================  ======  ===========  =================================================
 Offset  Register          Bits    Reset        Field
