@@ -455,12 +455,22 @@
   // descriptors all fail, so the forced lap of a parked first write frees
   // nothing, and the write must be answered SLVERR (code 13) within two lap
   // durations and a retry interval (section 12.3). Once mended, a parked
-  // first write is answered OKAY and the forced lap demotes all four pages.
-  // Partition 1 runs the same forced lap first with nothing failing, as the
-  // control. An unforced sweep then demotes every page partition 0 still
-  // holds, which its ring must still name.
-  localparam int FfForcedPages   = 4;
-  localparam int FfForcedControl = 10;
+  // first write is answered OKAY. Partition 1 runs the same forced lap
+  // first with nothing failing, as the control. An unforced sweep then
+  // demotes every page partition 0 still holds, which its ring must still
+  // name.
+  //
+  // A forced lap ends once a frame is free for the parked write, and only
+  // the demotion that the one engine runs at that point still ends (section
+  // 12.6). With no host traffic, the frame of a committed demotion is free
+  // long before the next demotion has copied its page, so the lap demotes
+  // one or two of the four pages and the write takes one frame: three or
+  // four frames stay in use. Fewer mean the lap went on, or a second forced
+  // lap started, while a frame was free.
+  localparam int          FfForcedPages     = 4;
+  localparam int          FfForcedControl   = 10;
+  localparam int unsigned FfForcedFramesMin = FfForcedPages - 1;
+  localparam int unsigned FfForcedFramesMax = FfForcedPages;
 
   task automatic test_fetchfail_forced();
     int unsigned     value;
@@ -487,8 +497,8 @@
     ff_rest("tb_fetchfail_forced control", ff_b_at[FfTrackId + 2],
             ff_lap(1, FfForcedPages, FfForcedPages) + FfSlack);
     cnt_frames(1, control_frames);
-    $display("MEASURE tb_fetchfail_forced control: CNT_1_FRAMES %0d after the forced lap, 1 expected",
-             control_frames);
+    $display("MEASURE tb_fetchfail_forced control: CNT_1_FRAMES %0d after the forced lap, %0d to %0d expected",
+             control_frames, FfForcedFramesMin, FfForcedFramesMax);
 
     ff_clear_log();
     for (int page = 0; page < FfForcedPages; page++) ff_fail(page);
@@ -514,7 +524,8 @@
     ff_expect_frames(0, FfForcedPages, "after the refused first write");
     void'(svr_sb_option(SvrSbOptTierSpace, 0));
 
-    // mended: the write takes the frame of the first demotion
+    // mended: the write takes the frame of the first demotion, and the lap
+    // ends
     for (int page = 0; page < FfForcedPages; page++) ff_mend(page);
     bound = ff_lap(1, FfForcedPages, FfForcedPages) + FfRetry + FfSlack;
     write_line(0, host_addr(TierRgn, FfForcedPages, 0), checked_line(FfClass, rng), '1,
@@ -525,8 +536,8 @@
     ff_rest("tb_fetchfail_forced after the mend", ff_b_at[FfTrackId + 1],
             ff_lap(1, FfForcedPages, FfForcedPages) + FfSlack);
     cnt_frames(0, forced_frames);
-    $display("MEASURE tb_fetchfail_forced: CNT_0_FRAMES %0d after the forced lap, 1 expected",
-             forced_frames);
+    $display("MEASURE tb_fetchfail_forced: CNT_0_FRAMES %0d after the forced lap, %0d to %0d expected",
+             forced_frames, FfForcedFramesMin, FfForcedFramesMax);
 
     // every page left is still in the ring
     start = cycle;
@@ -538,11 +549,12 @@
     ff_read_pages(1, FfForcedControl, FfForcedPages + 1);
     tier_final_walk();
 
-    if (control_frames != 1)
-      fail($sformatf("control forced lap left CNT_1_FRAMES at %0d, expected 1", control_frames));
-    if (forced_frames != 1)
-      fail($sformatf("forced lap after failed fetches left CNT_0_FRAMES at %0d, expected 1",
-                     forced_frames));
+    if (control_frames < FfForcedFramesMin || control_frames > FfForcedFramesMax)
+      fail($sformatf("control forced lap left CNT_1_FRAMES at %0d, expected %0d to %0d",
+                     control_frames, FfForcedFramesMin, FfForcedFramesMax));
+    if (forced_frames < FfForcedFramesMin || forced_frames > FfForcedFramesMax)
+      fail($sformatf("forced lap after failed fetches left CNT_0_FRAMES at %0d, expected %0d to %0d",
+                     forced_frames, FfForcedFramesMin, FfForcedFramesMax));
   endtask
 
   // ==========================================================================
@@ -623,13 +635,23 @@
   // page 0 hot, and while its promotion waits for the bucket, its
   // descriptor starts failing and leaves the cache. Reads of page 0 must be
   // answered within the completion bound (SLVERR, code 3), and the promotion
-  // must end, so the block rests once the bucket has filled. After the
-  // control the bucket may lie below the charge by one move's charge and
-  // settlement (section 12.5), so that wait is counted for twice the start
-  // charge.
+  // must end, so the block rests once the bucket has filled.
+  //
+  // A promotion is offered to the engine only while the bucket holds 129
+  // lines or is full (section 12.5), although the start charge of a
+  // three-chunk page is 49 lines. From level 0 at the bucket write, the
+  // control therefore takes its frame no earlier than ceil(129·1,024 / 8)
+  // cycles after that write and at most one move later. The control leaves
+  // the level no lower than 129 lines less what it read and wrote, which is
+  // at most 193 lines (two beats for each of 64 line reads, 64 line writes
+  // and the descriptor), so page 0 waits for at most 193 lines.
+  localparam int FfOfferLines      = 129;
+  localparam int FfPromoteLinesMax = 2 * 64 + 64 + 1;
+
   task automatic test_fetchfail_promote();
     longint unsigned start;
     longint unsigned control;
+    longint unsigned earliest;
     longint unsigned evicted;
     longint unsigned bound;
     int              fetches;
@@ -647,21 +669,21 @@
     end
     ff_clear_log();
 
+    // control: the bucket starts at level 0 at its write, and page 1 is
+    // promoted once it holds 129 lines. The checks of the bounds come at the
+    // end, so that the failing case still runs.
+    start    = cycle;
+    earliest = ff_bucket_wait(FfOfferLines, FfBgRate);
+    bound    = earliest + FfMove + FfSlack;
     csr_write(svr_part_addr(0, SVR_PART_BG_TOKEN), (32'(FfBgDepth) << 16) | 32'(FfBgRate));
     csr_write(SVR_TIER_SAMPLE, 0);
     csr_write(SVR_TIER_PROMOTE, 2);
-
-    // control: the bucket starts at level 0, and page 1 is promoted once it
-    // holds the start charge. The check of the bound comes at the end, so
-    // that the failing case still runs.
-    start = cycle;
-    bound = ff_bucket_wait(49, FfBgRate) + FfMove + FfSlack;
     for (int count = 0; count < 4; count++) read_line(0, host_addr(TierRgn, 1, count), ff_id());
     host_idle();
-    wait_frames(0, 1, 1'b0, int'(CompletionBound), "control promotion of page 1");
+    wait_frames(0, 1, 1'b0, int'(bound + CompletionBound), "control promotion of page 1");
     control = cycle - start;
-    $display("MEASURE tb_fetchfail_promote control: page 1 promoted within %0d cycles, bound %0d",
-             control, bound);
+    $display("MEASURE tb_fetchfail_promote control: page 1 promoted within %0d cycles of the bucket write, %0d to %0d expected",
+             control, earliest, bound);
     ff_rest("tb_fetchfail_promote control", cycle, FfMove + FfSlack);
 
     // page 0 hot, then failing while its promotion waits
@@ -680,7 +702,8 @@
       ff_expect_done(1'b0, FfTrackId + count, CompletionBound, "tb_fetchfail_promote read");
     fetches = ff_fetch_count(0);
 
-    ff_rest("tb_fetchfail_promote", evicted, ff_bucket_wait(2 * 49, FfBgRate) + FfMove + FfSlack);
+    ff_rest("tb_fetchfail_promote", evicted,
+            ff_bucket_wait(FfPromoteLinesMax, FfBgRate) + FfMove + FfSlack);
     if (ff_fail_count(0) == 0) fail("no fetch of page 0's descriptor failed, the case was not reached");
     $display("MEASURE tb_fetchfail_promote: %0d fetches of page 0, %0d failed, %0d after the host reads",
              ff_fetch_count(0), ff_fail_count(0), ff_fetch_count(0) - fetches);
@@ -691,6 +714,9 @@
     csr_write(svr_part_addr(0, SVR_PART_BG_TOKEN), 0);
     ff_read_pages(0, 0, 2);
     tier_final_walk();
+    if (control < earliest)
+      fail($sformatf("control promotion took its frame %0d cycles after the bucket write, before the bucket held %0d lines at %0d",
+                     control, FfOfferLines, earliest));
     if (control > bound)
       fail($sformatf("control promotion took %0d cycles from level 0, bound %0d", control, bound));
   endtask
