@@ -615,16 +615,19 @@ Test                               Section       Checks
 ``tb_fetchfail_forced``            12.3, 12.6    a parked first write whose forced lap finds only failing
                                                  pages is answered SLVERR (code 13) within two laps and a
                                                  retry interval; after the mend it is answered OKAY and the
-                                                 forced lap demotes all four pages, as the control lap of a
-                                                 second partition does; the ring still names every page
+                                                 forced lap, which ends once the write has a frame, demotes
+                                                 one or two of the four pages (three or four frames left),
+                                                 as the control lap of a second partition does; the ring
+                                                 still names every page
 ``tb_fetchfail_repack``            6.4, 12.4     a write parked for a repack is answered at its next retry
                                                  once its descriptor fails, and the repack, held by a slow
                                                  background bucket, ends so the block rests
 ``tb_fetchfail_promote``           6.4, 11.3,    a promotion held by a slow background bucket while its
                                    12.4, 12.5    descriptor fails; reads of the page complete within the
                                                  completion bound and the block rests; a control promotion of
-                                                 another page must start once the bucket, from level 0, holds
-                                                 its start charge of 49 lines
+                                                 another page (start charge 49 lines) takes its frame no
+                                                 earlier than the bucket, from level 0, holds 129 lines, and
+                                                 within one move after that
 ``tb_fetchfail_two_part``          12.6          a failing page of partition 1 keeps neither partition 0's
                                                  sweep (*W* = 2) nor ``IDLE`` busy; each partition rests
 ``tb_fetchfail_intermittent``      9, 12.6       a descriptor line failing on every second fetch under host

@@ -275,24 +275,6 @@ reason where it is known.
   gets at least 99.4% and its p99 rises 6.6% to 13.1%, with the bucket
   set or not, within the target. Both tests are listed in
   `dv/known_failures.txt`.
-- A forced lap stops once its parked first write has taken a frame. With
-  four class-2 pages in the ring, the lap looks up three of them and
-  demotes two, leaving three frames in use where section 12.6 of the
-  interface specification looks up every counted entry and leaves one
-  (`make test-tb_fetchfail_forced`). The control partition, whose fetches
-  never fail, ends the same way, so the cause is not the failed fetches.
-  The Svir-IMC Tiering document (section 5) ends the force when a growth
-  frame becomes free, and the interface specification does not. The pages
-  left stay in the ring, and an unforced sweep demotes them.
-- A promotion of a three-chunk page waits until its partition's background
-  bucket holds 129 lines rather than its start charge of 49 (sections 12.4
-  and 12.5). At 8 lines per 1,024 cycles from level 0, the control
-  promotion of `make test-tb_fetchfail_promote` has taken its frame 16,554
-  cycles after its first read, which follows the bucket write, against a
-  bound of 10,784 (6,272 cycles for its charge and one move). The Svir-IMC
-  Tiering document (section 12) lists this fixed threshold as a limit, and
-  the interface specification does not. A promotion whose descriptor fetch
-  fails under that bucket ends and the block rests.
 - A parked write is woken by every pop of the repack store, not only by a
   pop of its own partition's list, so a pop retries every parked write.
   Dead or stale entries of the repack store are freed only when they reach
