@@ -335,7 +335,9 @@ in the sweep (look-up, append again, demotion), and the lapfail of p is
 cleared. Every pop of p decrements the count, and p is not popped beyond
 it. The lap ends when the count is zero, or the ring is empty, and no work
 of p is in the sweep. A demotion begun in the lap therefore ends, by commit
-or abort, before the lap does. A demotion that commits, or a look-up
+or abort, before the lap does, unless a growth frame that becomes free for
+p ends the lap first (end of this section), and such a demotion still runs
+to its end. A demotion that commits, or a look-up
 answered EngFreed, counts as a freed frame at once, because the frame's
 deferred free is then pending.
 
@@ -392,7 +394,8 @@ output is masked by both. The offer alone would not do, because it drops
 while the allocator refreshes a top entry or recomputes its counters, and a
 write retried in such a cycle would be refused with frames free. While a
 growth frame is free for p, a force starts no lap, and a growth frame that
-becomes free during the lap ends the force with no lapfail.
+becomes free during the lap ends the lap and the force at once, with no
+lapfail.
 
 6 Promotion Queue and Engine Commands
 =====================================
