@@ -134,7 +134,7 @@
   endfunction
 
   // Nine in ten requests are one line, the rest INCR bursts of 2 to 8 lines
-  // inside one page. An eighth of the writes carry partial strobes.
+  // inside one page. About one write beat in eight has partial strobes.
   task automatic mshr_traffic(int part, int count);
     longint unsigned state = seed_of(int'(seed) * 131 + part + 17);
     for (int step = 0; step < count; step++) begin
