@@ -301,5 +301,6 @@ module tb_top;
 `include "tb_port_tests.svh"
 `include "tb_fetchfail_tests.svh"
 `include "tb_mshr_tests.svh"
+`include "tb_capfail_tests.svh"
 
 endmodule
