@@ -214,8 +214,8 @@ cycle after it                               ``msch_reset``, ``lcmp_reset``,
                                              ``ldec_reset``, ``alloc_reset``,
                                              ``qos_reset``, ``common_cells``
 Region lookup, DECERR          4.1, 5.4      ``hif_errors``                              ``tb_slverr``, ``tb_errlog``
-Region changes under traffic   4.2, 12.8     ``tier_region_hold``, ``move_fence``        ``tb_region_switch``,
-                                                                                         ``tb_tier_mode_change``,
+Region changes under traffic   4.2, 12.8     ``tier_region_hold``, ``tier_hold_drain``,  ``tb_region_switch``,
+                                             ``tier_engine_hold_drain``, ``move_fence``  ``tb_tier_mode_change``,
                                                                                          ``tb_tier_commit_move``
 Bursts, narrow sizes, WRAP,    5.1           ``hif_bursts``                              ``tb_bursts``
 FIXED
@@ -234,7 +234,8 @@ Tracker minimum and maximum    6.3           ``hif_trackers``, ``hif_share``    
 per partition
 Completion bound, MSHR retry   6.4           ``hif_nack``, ``hif_timer``,                every top-level test (scoreboard
 and replay order                             ``mdc_nack``, ``mdc_replay_order``,         bound), ``tb_throttled_aw``,
-                                             ``mdc_fill_order``, ``mdc_nack_order``      ``tb_cov_host_wait_max``
+                                             ``mdc_fill_order``, ``mdc_nack_order``,     ``tb_cov_host_wait_max``,
+                                             ``mdc_resv_limit_change``                   ``tb_mshr_rewrite``
 =============================  ============  ==========================================  ==========================================
 
 3.2 Data path and memory port
@@ -322,8 +323,10 @@ hold                                         ``move_recopy_noslot``,            
 Repack, repack becoming a      12.4          ``move_repack_slots``,                      ``tb_tier_slots_repack``,
 promotion, capacity abort                    ``move_repack_promote``,                    ``tb_tier_repack_at_quota``,
                                              ``move_rpk_slots``, ``move_rpk_hold``,      ``tb_tier_repack_rr``,
-                                             ``move_rpk_issue_slot``,                    ``tb_tier_r34``
-                                             ``move_alloc_fail``
+                                             ``move_rpk_issue_slot``,                    ``tb_tier_r34``,
+                                             ``move_alloc_fail``,                        ``tb_capfail_random``
+                                             ``mdc_tier_capfail_page``,
+                                             ``mdc_tier_capfail_edge``
 Copy errors and poison         12.4, 12.7    ``move_copy_err``, ``move_write_err``,      ``tb_tier_copy_slverr``,
                                              ``mdc_tier_commit_poison``                  ``tb_tier_dest_slverr``
 Lock refusal, fence            12.4          ``move_lock_refused``, ``move_fence``       ``tb_tier_cx_stalled_slot``
@@ -337,6 +340,7 @@ Free-list stacks, spill,       12.6          ``alloc_spill_fill``, ``alloc_sync`
 fill, sync
 Sweep rings and laps           12.6          ``tier_ring_basic``, ``tier_ring_onchip``,  ``tb_tier_r33``,
                                              ``tier_ring_full``, ``tier_ring_wrap``,     ``tb_tier_r33_sweep``
+                                             ``tier_fill_answers``,
                                              ``tier_sweep_watermark``, ``tier_stale``,
                                              ``tier_zero_free``, ``tier_random``,
                                              ``tier_engine_*``
@@ -451,6 +455,24 @@ Test                           Section       Checks
                                              ``IDLE``, ``TIER_IDLE``, the counters and the region table; the
                                              restart of section 3 of the interface specification, traffic
                                              and the final walk
+``tb_mshr_rewrite``            6.4, 11.6     compress in place over 2,048 zeroed pages, partitions 0 and 1 with
+                                             up to 64 lines open on IDs 0 to 63, nine in ten requests of one
+                                             line, ``PART_MSHR`` of one of them set to 1 to 4 after every two
+                                             requests, reads answered after 60 to 200 cycles and writes after
+                                             20 to 100: every read against the scoreboard, every response OKAY
+                                             and within the bound, ``CNT_p_RD_LINES`` and ``CNT_p_WR_LINES``
+                                             equal to the lines taken, ``ERR_STATUS`` clear and the final walk;
+                                             the MSHRs held are left to ``svr_mdc_cache_chk``
+``tb_capfail_random``          6.4, 9, 11.4, partition 0 writes 48 tiered pages against a frame quota of 32 and
+                               12.4, 12.6,   a chunk pool of 192 chunks, class-3 lines of which three in ten
+                               12.7          grow, while one access to the shared frame stack or to a half of
+                                             the shared chunk stack is answered SLVERR (chosen by the seed):
+                                             every read against the model, every burst within the bound, at
+                                             least one write to a page with storage refused after a repack
+                                             aborted for capacity, ``ERR_STATUS`` codes 10 and 13 as seen,
+                                             ``ERR_COUNT`` one per refused line plus one for the stack,
+                                             ``ERR_LOG`` and ``ERR_ADDR`` of the first, lost entries on the
+                                             failed stack alone, rest held for 4,000 cycles, and the final walk
 =============================  ============  ==================================================================
 
 ``tb_gap_watermarks`` checks the watermark rule of section 12.6 of the
@@ -477,6 +499,8 @@ Tests                                                Seeds                 Run a
                                                      2, 3 and 4
 ``tb_tier_random_slow``                              ``+seed`` 1 to 4      ``<test>_s1`` to ``_s4``
 ``tb_mix_random_slow``                               ``+seed`` 1 to 3      ``<test>_s1`` to ``_s3``
+``tb_mshr_rewrite``                                  ``+seed`` 1 to 4      ``<test>_s1`` to ``_s4``
+``tb_capfail_random``                                ``+seed`` 1 to 8      ``<test>_s1`` to ``_s8``
 ===================================================  ====================  ==========================
 
 Directed tests that generate data draw it from ``+seed``. Three tests keep
