@@ -300,5 +300,6 @@ module tb_top;
 `include "tb_erraddr_tests.svh"
 `include "tb_port_tests.svh"
 `include "tb_fetchfail_tests.svh"
+`include "tb_lowhigh_tests.svh"
 
 endmodule
