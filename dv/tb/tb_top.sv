@@ -302,5 +302,6 @@ module tb_top;
 `include "tb_fetchfail_tests.svh"
 `include "tb_mshr_tests.svh"
 `include "tb_capfail_tests.svh"
+`include "tb_lowhigh_tests.svh"
 
 endmodule
