@@ -345,10 +345,12 @@ Sweep rings and laps           12.6          ``tier_ring_basic``, ``tier_ring_on
                                              ``tier_zero_free``, ``tier_random``,
                                              ``tier_engine_*``
 Sweep rest, failed descriptor  12.6, 9       ``tier_sweep_rest``,                        ``tb_quiesce_incompressible``,
-fetch in a look-up                           ``tier_sweep_rest_fetch_err``,              ``tb_quiesce_class2``,
-                                             ``mdc_tier_age_fetch_err``                  ``tb_quiesce_ring_err``,
-                                                                                         ``tb_quiesce_rearm``,
-                                                                                         ``tb_quiesce_fetch_fail``
+fetch in a look-up, low                      ``tier_sweep_rest_fetch_err``,              ``tb_quiesce_class2``,
+watermark above the high one                 ``mdc_tier_age_fetch_err``,                 ``tb_quiesce_ring_err``,
+                                             ``tier_sweep_low_above_high``,              ``tb_quiesce_rearm``,
+                                             ``sweep_rest_sva``                          ``tb_quiesce_fetch_fail``,
+                                                                                         ``tb_sweep_low_above_high``,
+                                                                                         ``tb_sweep_low_above_high_wake``
 Stack and ring errors          12.7          ``alloc_spill_err``, ``alloc_fill_err``,    ``tb_tier_stack_err``,
                                              ``tier_ring_err``                           ``tb_tier_fill_err``
 Descriptor write-back error    9, 12.4       ``mdc_wb_err``                              ``tb_tier_wb_err``
@@ -463,9 +465,9 @@ Test                           Section       Checks
                                              and within the bound, ``CNT_p_RD_LINES`` and ``CNT_p_WR_LINES``
                                              equal to the lines taken, ``ERR_STATUS`` clear and the final walk;
                                              the MSHRs held are left to ``svr_mdc_cache_chk``
-``tb_capfail_random``          6.4, 9, 11.4, partition 0 writes 48 tiered pages against a frame quota of 32 and
-                               12.4, 12.6,   a chunk pool of 192 chunks, class-3 lines of which three in ten
-                               12.7          grow, while one access to the shared frame stack or to a half of
+``tb_capfail_random``          6.4, 9,       partition 0 writes 48 tiered pages against a frame quota of 32 and
+                               11.4, 12.4,   a chunk pool of 192 chunks, class-3 lines of which three in ten
+                               12.6, 12.7    grow, while one access to the shared frame stack or to a half of
                                              the shared chunk stack is answered SLVERR (chosen by the seed):
                                              every read against the model, every burst within the bound, at
                                              least one write to a page with storage refused after a repack
@@ -568,41 +570,49 @@ host response, both hold for 5,000 more cycles of polling with no
 memory-port request, every page reads back against the scoreboard and the
 final walk passes.
 
-===============================  ============  ==================================================================
-Test                             Section       Checks
-===============================  ============  ==================================================================
-``tb_quiesce_incompressible``    11.3, 12.6    six pages of random data above ``PART_FRAME_HIGH`` 4 come to rest
-                                               with six frames
-``tb_quiesce_class2``            11.3, 12.6    eight class-2 pages with a chunk quota of 20 rest with six frames;
-                                               a quota raise wakes the sweep, which demotes down to
-                                               ``PART_FRAME_LOW`` and rests again
-``tb_quiesce_ring_err``          12.6, 12.7    ring writes answered SLVERR (code 11) leave frames that no ring
-                                               entry names; the block rests and the error is logged
-``tb_quiesce_rearm``             12.6          a rewrite in place leaves the sweep at rest, and a watermark write
-                                               and a first write each wake it for one demotion
-``tb_quiesce_fetch_fail``        9, 11.3,      a page whose descriptor fetch always fails (code 3) lets the block
-                                 12.6          rest within 12,188 cycles of each watermark write, with no memory
-                                               request for 8,000 cycles after; the page is looked up again after
-                                               each change and once the error stops
-``tb_erraddr_host_write``        9, 11.4       code 2 at the region-relative line address in bypass, compress in
-                                               place and tiered regions
-``tb_erraddr_codes``             9, 11.4,      code, ``ERR_ADDR``, status and interrupt of codes 1, 3, 4, 6, 10
-                                 12.7          and 11 in each region mode where they arise
-``tb_erraddr_count``             11.4          ``ERR_COUNT`` of one event of codes 1, 2, 3, 5, 6, 7 and 8
-``tb_port_admission``            6.3           three more AR (or AW) handshakes past a partition's tracker
-                                               maximum, then the channel is held; the memory port never has more
-                                               than the maximum of its lines open; W only for admitted bursts
-``tb_port_ready_reset``          3, 7          memory-port RREADY and BREADY low in reset and in the first cycle
-                                               after it, high from then on, also for a reset in mid-traffic
-``tb_port_merge``                7             a host write merged into a queued write of its line leaves as one
-                                               transfer, full size when either write was
-``tb_port_fetch_fail``           9             SLVERR on every request queued on a failed fetch; a request refused
-                                               meanwhile starts a new fetch
-``tb_port_split_burst``          4.2           lines of a burst sent before a hold are performed, and its held
-                                               lines and BRESP complete with DECERR
-``tb_port_write_drain``          3             cycles from the last BRESP until the last queued write is issued on
-                                               the memory port, against the 1,500-cycle bound of section 3
-===============================  ============  ==================================================================
+=================================  ============  ==================================================================
+Test                               Section       Checks
+=================================  ============  ==================================================================
+``tb_quiesce_incompressible``      11.3, 12.6    six pages of random data above ``PART_FRAME_HIGH`` 4 come to rest
+                                                 with six frames
+``tb_quiesce_class2``              11.3, 12.6    eight class-2 pages with a chunk quota of 20 rest with six frames;
+                                                 a quota raise wakes the sweep, which demotes down to
+                                                 ``PART_FRAME_LOW`` and rests again
+``tb_quiesce_ring_err``            12.6, 12.7    ring writes answered SLVERR (code 11) leave frames that no ring
+                                                 entry names; the block rests and the error is logged
+``tb_quiesce_rearm``               12.6          a rewrite in place leaves the sweep at rest, and a watermark write
+                                                 and a first write each wake it for one demotion
+``tb_quiesce_fetch_fail``          9, 11.3,      a page whose descriptor fetch always fails (code 3) lets the block
+                                   12.6          rest within 12,188 cycles of each watermark write, with no memory
+                                                 request for 8,000 cycles after; the page is looked up again after
+                                                 each change and once the error stops
+``tb_sweep_low_above_high``        11.3, 11.6,   five class-2 pages with ``PART_FRAME_HIGH`` 1 and
+                                   12.6          ``PART_FRAME_LOW`` 7: the block rests within 3,132 cycles of the
+                                                 last B (two laps) and holds rest for 20,000 cycles with no memory
+                                                 request; five frames and no chunk stay in use
+``tb_sweep_low_above_high_wake``   11.6, 12.6    ten such pages: the sweep rests at exactly ``PART_FRAME_LOW`` 7,
+                                                 never below it; ``PART_FRAME_LOW`` 3 wakes it down to three
+                                                 frames and it rests; ``PART_FRAME_LOW`` 7 again wakes it with
+                                                 nothing to free and it rests at three frames
+``tb_erraddr_host_write``          9, 11.4       code 2 at the region-relative line address in bypass, compress in
+                                                 place and tiered regions
+``tb_erraddr_codes``               9, 11.4,      code, ``ERR_ADDR``, status and interrupt of codes 1, 3, 4, 6, 10
+                                   12.7          and 11 in each region mode where they arise
+``tb_erraddr_count``               11.4          ``ERR_COUNT`` of one event of codes 1, 2, 3, 5, 6, 7 and 8
+``tb_port_admission``              6.3           three more AR (or AW) handshakes past a partition's tracker
+                                                 maximum, then the channel is held; the memory port never has more
+                                                 than the maximum of its lines open; W only for admitted bursts
+``tb_port_ready_reset``            3, 7          memory-port RREADY and BREADY low in reset and in the first cycle
+                                                 after it, high from then on, also for a reset in mid-traffic
+``tb_port_merge``                  7             a host write merged into a queued write of its line leaves as one
+                                                 transfer, full size when either write was
+``tb_port_fetch_fail``             9             SLVERR on every request queued on a failed fetch; a request refused
+                                                 meanwhile starts a new fetch
+``tb_port_split_burst``            4.2           lines of a burst sent before a hold are performed, and its held
+                                                 lines and BRESP complete with DECERR
+``tb_port_write_drain``            3             cycles from the last BRESP until the last queued write is issued on
+                                                 the memory port, against the 1,500-cycle bound of section 3
+=================================  ============  ==================================================================
 
 3.9 Failing descriptor fetches
 ------------------------------
