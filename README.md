@@ -128,8 +128,8 @@ that measured it.
 | Hazard ordering of the host port | proved unbounded (abc pdr) at 2 read and 2 write trackers, in 552 s of process time; planted faults fail | \- | `make formal` (in `make ci`) |
 | Allocator ownership and conservation | pool: bounded proof passes at depth 15 (one frame pool, 2 partitions, 2-entry lines); stacks alone: proved unbounded (abc pdr) through fills, spills and stops; covers reach a kept spill and fill; planted faults fail | \- | `make formal` (in `make ci`) |
 | Regulator minimum grant through the descriptor cache's issue stage | proved unbounded (abc pdr): a waiting in-share partition is granted within NumPart dispatch slots and its operation issued within 3·NumPart issue slots other than replays; each bound less one and both planted faults fail | \- | `make formal` (in `make ci`) |
-| Resting sweep of the tiering unit, 2 partitions and rings of up to 2 entries, look-ups answered EngFetchErr, EngStale or EngDemote within 3 cycles, no wake, force or hold | at rest within 40 cycles of the first cycle of its lap (abc bmc3 to depth 48, which reaches every run of this environment by the argument of the formal proofs document, section 5.4); a resting sweep stays at rest, reads idle and looks nothing up, and a failed look-up's entry is appended again within 4 cycles (abc pdr, unbounded); each bound less one and the planted fault fail; 34 s with one task at a time | \- | `make formal-tier` (also in `make formal`) |
-| The same rest bound at 16 partitions, 1,000 random episodes within those assumptions | longest lap to rest 147 cycles against a bound of 264, not proved at this size | \- | `make test-sweep_rest_sva` |
+| Resting sweep of the tiering unit, 2 partitions and rings of up to 2 entries, any pair of watermarks, look-ups answered EngFetchErr, EngStale or EngDemote within 3 cycles, no wake, force or hold | at rest within 40 cycles of the first cycle of its lap (abc bmc3 to depth 48, which reaches every run of this environment by the argument of the formal proofs document, section 5.4); a resting sweep stays at rest, reads idle and looks nothing up, a partition at or below `PART_FRAME_LOW` reads idle and looks nothing up also with `PART_FRAME_LOW` above `PART_FRAME_HIGH`, and a failed look-up's entry is appended again within 4 cycles (abc pdr, unbounded); each bound less one and both planted faults fail; 64 s with one task at a time | \- | `make formal-tier` (also in `make formal`) |
+| The same rest bound at 16 partitions, 1,000 random episodes within those assumptions, with the low watermark above the high one in about half the partitions | longest lap to rest 124 cycles against a bound of 264, not proved at this size | \- | `make test-sweep_rest_sva` |
 | Mutants | 55 rows: 51 killed, 2 proved equivalent by eqy (M41, M61), 2 waived as equivalent by reasoning (M17, M66), none survived; 6 rows left the table when their lines were rewritten (M42, M44, M46, M49, M50, M51) | survivors tested or proved, at most 2 waived | `make mutants` |
 | Coverage of every test, procedural code | 99.5% of lines, 98.9% of branches, every unit above 90%; 149 of 149 cover points hit | 90% of lines and branches in every unit, every cover point | `make coverage` (in `make ci`) |
 
@@ -284,7 +284,11 @@ reason where it is known.
 - At the layout sizes (`SVR_LAYOUT`, 2 partitions) the host port treats a
   4-bit partition number above 1 by its low bit, and the host-port unit
   testbench does not run at those sizes (it drives partitions 2 and 3 and
-  full-size tracker maxima).
+  full-size tracker maxima). The top-level testbench has no build at those
+  sizes either: its shared rest wait and final walk expect the full-size
+  `TIER_IDLE` and stack numbers. A one-off build with `SVR_LAYOUT` ran
+  `tb_sweep_low_above_high`, whose own checks passed there before the
+  shared final walk timed out on that `TIER_IDLE` value.
 - The descriptor cache keeps one reservation for refused trackers. It
   lapses after 1,280 cycles in which its tracker did not return, and after
   a region commit moves the tracker's region to another partition it
