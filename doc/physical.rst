@@ -299,10 +299,11 @@ to the final report. ``svr_mdc`` was laid out alone with three flow threads
 calling ``syn/pnr.sh mdc``), once on the RTL of commit 6a02b65 and once on
 that of commit 7ac48ab, and its figures come from timing the database of
 the stage reached in the same way.
-``svr_tier`` was laid out alone later, with three flow threads beside the
-runs of other units (``CORE_UTILIZATION=30 BUILD_DIR=build PNR_JOBS=1
-PNR_CORES=3 bash syn/pnr.sh tier``, the script that ``make pnr`` runs),
-and it was stopped after 80 minutes of flow time.
+``svr_tier`` was laid out alone on the RTL of commit 97b9172, with four
+flow threads beside simulation builds (``BUILD_DIR=build PNR_JOBS=1
+PNR_CORES=4 bash syn/pnr.sh tier``, the script that ``make pnr`` runs, which
+sets its ``CORE_UTILIZATION`` of 30), and it was stopped after 125 minutes
+of flow time.
 The following table gives the stage reached, the size, the run time and the
 RTL commit of each unit. Cells and area leave out tap cells and fillers, the
 area includes the macros, and for a unit that stopped at synthesis it is the
@@ -318,7 +319,7 @@ Unit           Stage reached         Cells,     Cells,    Macros  Area      DRC 
 ``svr_alloc``  Clock tree synthesis  51,889     66,662    32      11,265.5  \-   8,442    74 min    2a0ebce
 ``svr_ldec``   Placement             71,963     75,740    54      20,711.6  \-   14,527   54 min    2a0ebce
 ``svr_hif``    Placement             55,757     60,753    39      11,869.1  \-   \-       27 min    2a0ebce
-``svr_tier``   Clock tree synthesis  89,545     111,778   44      18,939.2  \-   14,569   80 min    8bc2a00
+``svr_tier``   Clock tree synthesis  89,454     112,406   44      18,977.6  \-   15,387   125 min   97b9172
 ``svr_msch``   Synthesis             102,168    \-        \-      17,860.3  \-   \-       4 min     2a0ebce
 ``svr_mdc``    Clock tree synthesis  124,288    161,156   42      48,236.5  \-   21,267   76 min    6a02b65
 ``svr_rpk``    Synthesis             159,047    \-        \-      25,995.5  \-   \-       7 min     2a0ebce
@@ -341,7 +342,7 @@ Unit           Stage                 Setup,  Hold,   Setup,  Hold,   Recovery,  
 ``svr_ldec``   Placement             113.8   1.7     576.5   -49.5   650.8      123.9     847.8      76.4
 ``svr_hif``    Placement             -14.5   -29.0   521.9   -49.1   560.7      1.0       841.1      -10.0
 ``svr_mdc``    Clock tree synthesis  -185.7  -84.6   343.3   -197.9  368.4      119.4     686.8      11.2
-``svr_tier``   Clock tree synthesis  -275.2  -71.8   -135.0  -225.2  462.7      60.3      734.7      17.9
+``svr_tier``   Clock tree synthesis  -255.3  -78.0   -129.2  -167.1  426.3      79.7      740.0      15.4
 =============  ====================  ======  ======  ======  ======  =========  ========  =========  ========
 
 ``svr_qos`` and ``svr_csr`` pass every check of section 4. Both ends of the
@@ -353,7 +354,7 @@ every split link. On the driving side ``csr_part_o`` has 681.8 ps and
 allocator's own outputs of the split links keep 502.7 ps to 744.8 ps after
 clock tree synthesis. The copy engines of ``svr_tier`` and ``svr_rpk`` send
 their charges from registers. After clock tree synthesis of ``svr_tier``
-its four charge outputs keep 661.3 ps to 746.8 ps at the WC corner, and
+its four charge outputs keep at least 620.1 ps at the WC corner, and
 ``svr_rpk`` has not been laid out. ``svr_hif`` and ``svr_mdc`` only gain
 time from the ``csr_part_o`` split.
 
@@ -369,8 +370,8 @@ Unit           Start                         End                                
 ``svr_alloc``  ``hif_alloc_eng_hold_i``      Frame stack RAM write data                   -173.6     0 or more  Input to RAM
 ``svr_alloc``  ``free_i``                    ``freeing_q``                                -63.2      0 or more  Input to flop
 ``svr_mdc``    ``rpk_mdc_capfail_pg_i``      Output FIFO and update buffer data           -185.7     0 or more  Input to flop
-``svr_tier``   ``mdc_tier_append_valid_i``   ``tier_mdc_append_ok_o``                     -275.2     -135.0     Feedthrough
-``svr_tier``   ``alloc_tier_freed_i``,       ``tier_mdc_lapfail_o``                       -107.8     -50.4      Feedthrough
+``svr_tier``   ``mdc_tier_append_valid_i``   ``tier_mdc_append_ok_o``                     -255.3     -129.2     Feedthrough
+``svr_tier``   ``alloc_tier_freed_i``,       ``tier_mdc_lapfail_o``                       -125.3     -59.8      Feedthrough
                ``alloc_mdc_frame_valid_i``
 =============  ============================  ===========================================  =========  =========  =============
 
@@ -485,7 +486,7 @@ placement and resizing are the following, in picoseconds: setup -288.0
 (WC) and 414.3 (BC), hold -31.6 (WC) and -50.9 (BC) before the hold repair,
 recovery 492.0 (WC) and 723.6 (BC), removal 57.0 (WC) and 14.7 (BC).
 
-The layout sizes of section 2 leave ``svr_tier`` at 89,545 cells, so it
+The layout sizes of section 2 leave ``svr_tier`` at 89,454 cells, so it
 cannot be laid out within the hour. Most of the unit is the datapath of its
 copy engine, whose size follows from the line and page formats and from no
 count of section 2. The following table gives its parts in a hierarchical
@@ -531,9 +532,17 @@ answers before their RAMs. The second attempt, with that RTL and
 (14,569). Which of the two changes made room for them is not known. It was
 stopped after 80 minutes in the hold repair after global routing, which
 had left the worst hold slack on the routing estimate at -202.3 ps (a read
-address of a tail buffer macro) and the total at -3,873 ps. Its figures
-are those of the database after clock tree synthesis, timed again with
-``syn/corners.tcl``.
+address of a tail buffer macro) and the total at -3,873 ps. The third
+attempt, on the RTL of commit 97b9172 (the sweep's watermark clear, no
+change to the netlist's structure), ran the same way and reached global
+routing after 62 minutes. Clock tree synthesis inserted 15,387 hold
+buffers. The hold repair after global routing found 1,482 failing
+endpoints on the routing estimate, worst -160.2 ps and total -67,422 ps,
+mostly on the write data of the copy-read line buffer's macros, and had
+brought them to -76.2 ps and -9,164 ps when it was stopped after 66
+minutes. The figures of the tables above are those of the database after
+clock tree synthesis of this attempt, timed again with ``syn/corners.tcl``.
+The flop-to-flop paths keep 17.7 ps of setup slack at the WC corner there.
 
 At that stage setup fails only on the two feedthroughs of the table above.
 ``tier_mdc_append_ok_o`` depends on ``mdc_tier_append_valid_i`` because the
@@ -547,9 +556,10 @@ registered without changing the interface between ``svr_tier`` and
 time, but it is not set, because no run of ``svr_mdc`` or ``svr_alloc``
 passes with it. Hold fails on the write data of the RAM macros, which now
 comes from flops. The clock of the macros arrives later than that of the
-flops, by 240.6 ps from the fill register to a head buffer macro at the BC
-corner, as in ``svr_ldec``, and the repair of clock tree synthesis stopped
-at -225.2 ps.
+flops, as in ``svr_ldec`` (by 240.6 ps from the fill register to a head
+buffer macro at the BC corner in the second attempt), and the repair of
+clock tree synthesis stopped at -225.2 ps in the second attempt and at
+-167.1 ps in the third, on a head buffer macro's write data.
 
 6 Gate-Level Test
 =================

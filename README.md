@@ -222,7 +222,7 @@ outside, each unit's `rst_ni` is timed as a synchronous input from the reset
 synchronizer, and `make pnr` checks recovery and removal at every
 asynchronous reset pin at both corners. The following table gives the runs.
 `svr_qos` and `svr_lcmp` were run on the RTL of commit 62e563a, `svr_mdc`
-on that of commit 6a02b65, `svr_tier` on that of commit 8bc2a00, and the
+on that of commit 6a02b65, `svr_tier` on that of commit 97b9172, and the
 other units on that of commit 2a0ebce, before the registered ready of
 `svr_msch`, the wider write context and the resting sweep.
 
@@ -235,7 +235,7 @@ other units on that of commit 2a0ebce, before the registered ready of
 | svr_ldec | 71,963 | placement; clock tree synthesis failed (hold buffers on the RAM write data could not be placed) | +113.8 / +576.5 | +1.7 / -49.5 | pass at both corners | `make pnr` |
 | svr_hif | 55,757 | placement | -14.5 / +521.9 | -29.0 / -49.1 | removal fails at BC (-10.0 ps, ideal clocks) | `make pnr` |
 | svr_mdc | 124,288 | clock tree synthesis (first of two runs, stopped after 76 minutes in global routing; the second, on the registered inputs of commit 7ac48ab, failed in detailed placement beside an MSHR fill RAM macro) | -185.7 / +343.3 | -84.6 / -197.9 | pass at both corners | `make pnr` |
-| svr_tier | 89,545 | clock tree synthesis; stopped after 80 minutes in the repair after global routing (RTL of commit 8bc2a00, `CORE_UTILIZATION=30`) | -275.2 / -135.0 | -71.8 / -225.2 | pass at both corners | `make pnr` |
+| svr_tier | 89,454 | clock tree synthesis; stopped after 125 minutes in the hold repair after global routing (RTL of commit 97b9172, `CORE_UTILIZATION=30`) | -255.3 / -129.2 | -78.0 / -167.1 | pass at both corners | `make pnr` |
 | svr_msch, svr_rpk | 102,168, 159,047 | synthesis only | \- | \- | \- | `make pnr` |
 
 ## Known issues
@@ -318,12 +318,15 @@ reason where it is known.
   registered) and hold on the MSHR queue macro's write data (-197.9 ps at
   BC); the second run failed in detailed placement beside an MSHR fill RAM
   macro, with -288.0 ps of setup after placement from the modify slot's own
-  request register. `svr_tier` (89,545 cells, most of them in its copy
-  engine's compressor and packer, which the line format sizes) was stopped
-  after 80 minutes in the repair after global routing. After clock tree
-  synthesis it fails setup on two feedthroughs (-275.2 ps) and hold on the
-  write data of its RAM macros (-225.2 ps at BC), whose clock arrives about
-  240 ps after that of the flops. The runs of `svr_qos` and `svr_lcmp`
+  request register. `svr_tier` (89,454 cells, most of them in its copy
+  engine's compressor and packer, which the line format sizes) was laid out
+  three times and never routed. Its last run, on the mended sweep, was
+  stopped after 125 minutes in the hold repair after global routing, with
+  1,482 hold failures on the routing estimate brought from -160.2 ps to
+  -76.2 ps. After clock tree synthesis it fails setup on two feedthroughs
+  (-255.3 ps at WC) and hold on the write data of its RAM macros (-167.1 ps
+  at BC), whose clock arrives about 240 ps after that of the flops, so it
+  is not signed off at either corner. The runs of `svr_qos` and `svr_lcmp`
   used the RTL of commit 62e563a. The link splits toward `svr_qos` and
   `svr_csr` are checked at both ends only for the links between those two
   units. The flow repairs setup only to zero, and `svr_qos` and `svr_csr`
