@@ -61,6 +61,7 @@
   int              cf_stack = -1;
   int              cf_stack_skip = 0;
   int              cf_stack_seen = 0;
+  bit              cf_on = 1'b0;
   bit              cf_armed = 1'b0;
   bit              cf_injected = 1'b0;
   bit              cf_inj_write = 1'b0;
@@ -76,7 +77,7 @@
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (cf_on && rst_n) begin
       if ((m_arvalid && m_arready) || (m_awvalid && m_awready)) cf_mem_requests++;
       if (m_arvalid && m_arready && cf_stack >= 0 && cf_stack_of(64'(m_araddr)) == cf_stack)
         cf_stack_seen++;
@@ -146,7 +147,7 @@
     cf_write_t write;
     if (!rst_n) begin
       for (int id = 0; id < 256; id++) cf_aw_open[id].delete();
-    end else begin
+    end else if (cf_on) begin
       if (s_awvalid && s_awready) begin
         write.accepted = cycle;
         write.addr     = 64'(s_awaddr);
@@ -409,6 +410,7 @@
     watchdog = 20000000;
     bound_exact   = 1'b1;
     part_limit[0] = CfOpen;
+    cf_on         = 1'b1;
     cf_setup();
     void'(svr_sb_option(SvrSbOptTierSpace, 1));
     cf_arm(state);
