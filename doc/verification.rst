@@ -166,10 +166,10 @@ point that was hit is reported, so that its line can be removed.
 -----------
 
 ``make ci`` ran the coverage stage on every test of ``make test``, on
-their fixed seeds, on a clean clone of the design as released. 400 passed
-and four failed, each listed in ``dv/known_failures.txt``
-(``tb_qos_isolation``, ``tb_qos_isolation_bg``, ``tb_fetchfail_forced``,
-``tb_fetchfail_promote``), and the data of those four is counted. The
+their fixed seeds, on a clean clone of the design as released. 423 passed
+and two failed, both listed in ``dv/known_failures.txt``
+(``tb_qos_isolation`` and ``tb_qos_isolation_bg``), and the data of those
+two is counted. The
 following table gives the figures. Verilator places no point on a
 continuous assignment, so the line and branch figures cover procedural code
 only. The top modules ``svr_imc``, ``svr_host_path`` and ``svr_tiering``
@@ -184,13 +184,13 @@ csr      445 / 447           99.6   113 / 118              95.8   0
 hif      1,004 / 1,006       99.8   351 / 352              99.7   226
 lcmp     115 / 115           100.0  24 / 24                100.0  9
 ldec     388 / 388           100.0  121 / 122              99.2   21
-mdc      1,519 / 1,524       99.7   464 / 466              99.6   196
+mdc      1,519 / 1,524       99.7   464 / 466              99.6   213
 move     697 / 702           99.3   240 / 242              99.2   29
 msch     1,222 / 1,223       99.9   354 / 356              99.4   50
 qos      64 / 64             100.0  29 / 30                96.7   31
 rpk      202 / 203           99.5   95 / 96                99.0   55
 tier     563 / 565           99.6   217 / 218              99.5   48
-all      7,144 / 7,177       99.5   2,310 / 2,336          98.9   887
+all      7,144 / 7,177       99.5   2,310 / 2,336          98.9   904
 =======  ==================  =====  =====================  =====  ========
 
 Every unit is above 90% of its lines and branches, and all 149 cover

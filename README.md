@@ -129,7 +129,7 @@ that measured it.
 | Allocator ownership and conservation | pool: bounded proof passes at depth 15 (one frame pool, 2 partitions, 2-entry lines); stacks alone: proved unbounded (abc pdr) through fills, spills and stops; covers reach a kept spill and fill; planted faults fail | \- | `make formal` (in `make ci`) |
 | Regulator minimum grant through the descriptor cache's issue stage | proved unbounded (abc pdr): a waiting in-share partition is granted within NumPart dispatch slots and its operation issued within 3·NumPart issue slots other than replays; each bound less one and both planted faults fail | \- | `make formal` (in `make ci`) |
 | Resting sweep of the tiering unit, 2 partitions and rings of up to 2 entries, any pair of watermarks, look-ups answered EngFetchErr, EngStale or EngDemote within 3 cycles, no wake, force or hold | at rest within 40 cycles of the first cycle of its lap (abc bmc3 to depth 48, which reaches every run of this environment by the argument of the formal proofs document, section 5.4); a resting sweep stays at rest, reads idle and looks nothing up, a partition at or below `PART_FRAME_LOW` reads idle and looks nothing up also with `PART_FRAME_LOW` above `PART_FRAME_HIGH`, and a failed look-up's entry is appended again within 4 cycles (abc pdr, unbounded); each bound less one and both planted faults fail; 64 s with one task at a time | \- | `make formal-tier` (also in `make formal`) |
-| The same rest bound at 16 partitions, 1,000 random episodes within those assumptions, with the low watermark above the high one in about half the partitions | longest lap to rest 124 cycles against a bound of 264, not proved at this size | \- | `make test-sweep_rest_sva` |
+| The same rest bound at 16 partitions, 1,000 random episodes within those assumptions, with the low watermark above the high one in about half the partitions | longest lap to rest 126 cycles against a bound of 264, not proved at this size | \- | `make test-sweep_rest_sva` |
 | Mutants | 55 rows: 51 killed, 2 proved equivalent by eqy (M41, M61), 2 waived as equivalent by reasoning (M17, M66), none survived; 6 rows left the table when their lines were rewritten (M42, M44, M46, M49, M50, M51) | survivors tested or proved, at most 2 waived | `make mutants` |
 | Coverage of every test, procedural code | 99.5% of lines, 98.9% of branches, every unit above 90%; 149 of 149 cover points hit | 90% of lines and branches in every unit, every cover point | `make coverage` (in `make ci`) |
 
@@ -485,10 +485,10 @@ reason where it is known.
   host-write errors, region changes and the lap rule
   (`doc/protocol_models.rst`).
 - `make ci` on a clean clone with an empty HOME and `CI=true` (`.ci/run`)
-  took 27 minutes 21 seconds on this 8-core machine with no other load
-  (lint 0:32, coverage 18:30, elab 0:58, formal 13:20 and model 4:47
-  beside it, mutants 7:41), about 187 minutes of processor time, against
-  the aim of half an hour. It gave 400 passed, 0 failed and 4 known
+  took 29 minutes 7 seconds on this 8-core machine with no other load
+  (lint 0:36, coverage 19:41, elab 1:01, formal 7:54 and model 5:58
+  beside it, mutants 8:49), about 197 minutes of processor time, against
+  the aim of half an hour. It gave 423 passed, 0 failed and 2 known
   failures, 99.5% of lines and 98.9% of branches, 149 of 149 cover points,
   and 55 mutants killed, proved or waived. A 2-core machine was not
-  measured; from the processor time it should take about 95 minutes.
+  measured; from the processor time it should take about 100 minutes.
