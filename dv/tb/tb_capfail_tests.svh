@@ -68,7 +68,6 @@
   longint unsigned cf_inj_addr = 0;
   longint unsigned cf_inj_at = 0;
   int              cf_stack_errs = 0;
-  longint unsigned cf_mem_requests = 0;
 
   function automatic int cf_stack_of(longint unsigned addr);
     longint unsigned first = 64'(StackFrame) << 12;
@@ -78,7 +77,6 @@
 
   always @(posedge clk) begin
     if (cf_on && rst_n) begin
-      if ((m_arvalid && m_arready) || (m_awvalid && m_awready)) cf_mem_requests++;
       if (m_arvalid && m_arready && cf_stack >= 0 && cf_stack_of(64'(m_araddr)) == cf_stack)
         cf_stack_seen++;
       if (m_awvalid && m_awready && cf_stack >= 0 && cf_stack_of(64'(m_awaddr)) == cf_stack)
@@ -260,17 +258,16 @@
   // Checks
   // ==========================================================================
   // IDLE 0xF and TIER_IDLE all ones within `bound` cycles of `start`, held
-  // for CfHold cycles of polling with no memory-port request
+  // for CfHold cycles of polling with no memory-port request (quiesce_hold)
   task automatic cf_rest(longint unsigned start, longint unsigned bound);
     int unsigned     status;
     int unsigned     sweeps;
     int unsigned     frames;
     longint unsigned reached;
-    longint unsigned requests;
     forever begin
       csr_read(SVR_IDLE, status);
       csr_read(SVR_TIER_IDLE, sweeps);
-      if (status == SVR_IDLE_RESET && sweeps == SVR_TIER_IDLE_RESET) break;
+      if (at_rest(status, sweeps)) break;
       if (cycle - start > bound) begin
         cnt_frames(0, frames);
         fail($sformatf("no rest within %0d cycles of the last response, IDLE 0x%08h TIER_IDLE 0x%08h, CNT_0_FRAMES %0d",
@@ -282,21 +279,7 @@
     reached = cycle;
     $display("MEASURE tb_capfail_random: rest %0d cycles after the last response, bound %0d",
              reached - start, bound);
-
-    requests = cf_mem_requests;
-    while (cycle - reached < CfHold) begin
-      csr_read(SVR_IDLE, status);
-      csr_read(SVR_TIER_IDLE, sweeps);
-      if (status != SVR_IDLE_RESET || sweeps != SVR_TIER_IDLE_RESET) begin
-        fail($sformatf("rest left after %0d cycles, IDLE 0x%08h TIER_IDLE 0x%08h",
-                       cycle - reached, status, sweeps));
-        return;
-      end
-      clocks(CfPollGap);
-    end
-    if (cf_mem_requests != requests || u_ddr.outstanding() > 0)
-      fail($sformatf("%0d memory-port requests while at rest, %0d open",
-                     cf_mem_requests - requests, u_ddr.outstanding()));
+    quiesce_hold("tb_capfail_random", reached, CfHold);
   endtask
 
   // The one stack error is reported once (code 10) and loses entries of

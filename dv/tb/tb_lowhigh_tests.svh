@@ -54,12 +54,10 @@
   // ==========================================================================
   // Monitors
   // ==========================================================================
-  longint unsigned lh_mem_requests = 0;
-  longint unsigned lh_last_b       = 0;
+  longint unsigned lh_last_b = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if ((m_arvalid && m_arready) || (m_awvalid && m_awready)) lh_mem_requests++;
       if (s_bvalid && s_bready) lh_last_b = cycle;
     end
   end
@@ -141,7 +139,7 @@
       if (cycle - start > bound) begin
         fail($sformatf({"%s: no rest within %0d cycles, IDLE 0x%08h TIER_IDLE 0x%08h, ",
                         "CNT_%0d_FRAMES %0d, %0d memory-port requests so far"}, what, bound,
-                       status, sweeps, LhPart, frames, lh_mem_requests));
+                       status, sweeps, LhPart, frames, quiesce_mem_requests));
         return;
       end
       clocks(LhPollGap);
@@ -150,7 +148,7 @@
     $display("MEASURE %s: rest %0d cycles after its start, bound %0d, CNT_%0d_FRAMES %0d",
              what, reached - start, bound, LhPart, frames);
 
-    requests = lh_mem_requests;
+    requests = quiesce_mem_requests;
     while (cycle - reached < LhHold) begin
       csr_read(SVR_IDLE, status);
       csr_read(SVR_TIER_IDLE, sweeps);
@@ -163,9 +161,9 @@
       end
       clocks(LhPollGap);
     end
-    if (lh_mem_requests != requests || u_ddr.outstanding() > 0)
+    if (quiesce_mem_requests != requests || u_ddr.outstanding() > 0)
       fail($sformatf("%s: %0d memory-port requests in %0d cycles at rest, %0d open", what,
-                     lh_mem_requests - requests, LhHold, u_ddr.outstanding()));
+                     quiesce_mem_requests - requests, LhHold, u_ddr.outstanding()));
     if (lowest < floor)
       fail($sformatf("%s: CNT_%0d_FRAMES fell to %0d, below PART_FRAME_LOW %0d", what, LhPart,
                      lowest, floor));
